@@ -1,0 +1,727 @@
+Interface specification
+=======================
+
+Mooreite-UFSHC is the host side of a UFS-class transport. Software places
+64-byte descriptors in submission queues (SQs) in host memory and rings a
+tail doorbell. The engine fetches each descriptor, gives it a task tag, sends
+the request UPIU to the link layer, moves data between the link and host
+memory through the descriptor's scatter list, and writes a 16-byte entry to a
+completion queue (CQ) once the device has answered and every data write of the
+command has been acknowledged.
+
+The transaction model follows the reference documents ("Let's take a look at
+how the commands or requests in UFS are executed" for the UPIU kinds and the
+command, data and status phases, and "UFS 4.1 transport layer and command
+set", sections 2 to 4, for the header fields and task management). Those
+documents give no bit positions or type codes. The header encoding below is
+our own, built from their field list, and the engine claims no JEDEC
+conformance. CDBs pass through opaque. Direction and expected length come
+from the descriptor.
+
+This document describes what is seen at the ports and in the registers. The
+sizes are those of the default configuration (32 queues, 256 tags).
+
+Clock and reset
+---------------
+
+Everything runs on ``clk_i`` (600 MHz target on ASAP7). ``rst_ni`` is an
+asynchronous active-low reset of the whole block, released synchronously by
+the integrator. While ``rst_ni`` is low no port accepts or offers a transfer:
+every ready and valid output is low and ``irq_o`` is low. The first cycle
+after reset is a normal cycle in which any port may be used. Reset clears
+every register to its reset value, drops every command in flight and returns
+every tag to the free list. There is no other reset domain.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``axil_req_i``, ``axil_rsp_o``
+     - in, out
+     - 32-bit data, 16-bit address
+     - AXI4-Lite subordinate for the register map
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - 128-bit data, 64-bit address, 4-bit ID
+     - AXI4 manager for queues, scatter lists, data and response buffers
+   * - ``irq_o``
+     - out
+     - one per CQ
+     - level interrupt per completion queue
+   * - ``link_tx_data_o``, ``link_tx_keep_o``, ``link_tx_last_o``,
+       ``link_tx_valid_o``, ``link_tx_ready_i``
+     - out
+     - 64 + 8 + 1
+     - transmit stream to the link layer, one UPIU per packet
+   * - ``link_rx_data_i``, ``link_rx_keep_i``, ``link_rx_last_i``,
+       ``link_rx_valid_i``, ``link_rx_ready_o``
+     - in
+     - 64 + 8 + 1
+     - receive stream from the link layer, one UPIU per packet
+
+The AXI and AXI4-Lite ports are request and response structs passed as type
+parameters. Their default types (``mo_pkg::axi_req_t``, ``axi_rsp_t``,
+``axil_req_t``, ``axil_rsp_t``) carry the usual AXI4 channel signals.
+
+Link streams
+------------
+
+Both streams carry one UPIU per packet with valid-ready handshakes. Byte 0 of
+the packet is in ``data[7:0]`` of its first beat. Every UPIU starts with a
+32-byte header (four beats). A data segment follows at beat 4, byte lane 0,
+so a packet with a data segment of L bytes has 4 + ceil(L/8) beats.
+``last`` marks the final beat. ``keep`` is all ones except on the last beat
+of a packet whose length is not a multiple of 8, where the low L mod 8 bits
+are set. The transmitter holds data stable while valid is high and ready is
+low, and may drop valid between beats of one packet.
+
+On the receive stream the engine takes byte validity from the header's data
+segment length and does not check ``keep``.
+
+Header encoding
+---------------
+
+Multi-byte fields are little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Use
+   * - 0
+     - transaction type (bits 5:0), bits 7:6 zero
+     - see the type table
+   * - 1
+     - flags
+     - bit 0 read, bit 1 write, bit 2 overflow, bit 3 underflow
+   * - 2
+     - LUN
+     - bit 7 WLUN_ID, bits 6:0 UNIT_NUMBER_ID
+   * - 3
+     - task tag
+     - command tag 0 to 255, or task management slot 0 to 7
+   * - 4
+     - function
+     - Query function (Query Request), task management function
+   * - 5
+     - reserved
+     -
+   * - 6
+     - response
+     - UTP response, Query response, Reject reason
+   * - 7
+     - status
+     - SCSI status
+   * - 8 to 11
+     - data segment length
+     - bytes of data segment after the header
+   * - 12 to 15
+     - word 1
+     - Command: expected data transfer length. Response: residual count
+   * - 16 to 19
+     - word 2
+     - Data In, Data Out, RTT: buffer offset. Task management request:
+       parameter 1 (target LUN in byte 16). Task management response:
+       service response in byte 16. Reject: rejected transaction type in
+       byte 16
+   * - 20 to 23
+     - word 3
+     - RTT: data transfer count. Task management request: parameter 2
+       (target task tag in byte 20)
+   * - 24 to 31
+     - words 4 and 5
+     - task management parameter 3 in bytes 24 to 27
+   * - 16 to 31
+     - CDB or Query fields
+     - Command: the 16 CDB bytes (CDB byte 0 at byte 16). Query Request and
+       Response: 16 opaque bytes
+
+Transaction types, with bit 5 set for device-to-host UPIUs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Host to device
+     - Code
+     - Device to host
+     - Code
+   * - NOP OUT
+     - 0x00
+     - NOP IN
+     - 0x20
+   * - Command
+     - 0x01
+     - Response
+     - 0x21
+   * - Data Out
+     - 0x02
+     - Data In
+     - 0x22
+   * - Task Management Request
+     - 0x04
+     - Task Management Response
+     - 0x24
+   * - Query Request
+     - 0x06
+     - Query Response
+     - 0x26
+   * -
+     -
+     - Ready To Transfer (RTT)
+     - 0x31
+   * -
+     -
+     - Reject
+     - 0x3F
+
+Fields that a type does not use are sent as zero and ignored on receipt.
+
+The engine sends these packets:
+
+- Command: flags bit 0 for a read, bit 1 for a write, the descriptor's LUN,
+  the tag, data segment length 0, word 1 the expected length, bytes 16 to 31
+  the CDB.
+- Query Request: the descriptor's Query function in byte 4, word 1 the
+  expected length, bytes 16 to 31 the descriptor's opaque bytes.
+- NOP OUT: the descriptor's LUN and the tag, every other field zero.
+- Data Out: the LUN of the RTT it answers, the tag, the segment length, word
+  2 the segment's buffer offset, then the data.
+
+SCSI status values are the usual ones (GOOD 0x00, CHECK CONDITION 0x02, BUSY
+0x08). The UTP response values below 0x80 are the device's own (0x00 target
+success, 0x01 target failure). The engine reports its own outcomes with the
+values in the completion entry section.
+
+Descriptor
+----------
+
+A submission queue entry is 64 bytes at SQ base + index x 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0
+     - kind (bits 1:0), direction (bits 3:2), bits 7:4 zero
+     - kind 0 SCSI command, 1 Query, 2 NOP OUT. Direction 0 none, 1 read
+       (Data In), 2 write (Data Out)
+   * - 1
+     - LUN
+     - sent in the request header
+   * - 2 to 3
+     - command identifier
+     - chosen by software, returned in the completion entry
+   * - 4 to 7
+     - expected length
+     - bytes, 0 to 32 MiB (0x0200_0000)
+   * - 8 to 9
+     - scatter entry count
+     - entries in the scatter list
+   * - 10 to 11
+     - response buffer length
+     - bytes, 0 for none
+   * - 12
+     - Query function
+     - Query descriptors only
+   * - 13 to 15
+     - reserved
+     -
+   * - 16 to 31
+     - opaque bytes
+     - CDB or Query fields, sent unchanged
+   * - 32 to 39
+     - scatter list address
+     - any 16-byte aligned address
+   * - 40 to 47
+     - response buffer address
+     - any byte alignment
+   * - 48 to 63
+     - reserved
+     -
+
+The engine checks each descriptor before it reaches the link. The first
+failing check in this order gives the error code, and the command completes
+with that code and response 0x83 without any UPIU being sent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Error code
+   * - kind is 3
+     - 0x04
+   * - expected length above 32 MiB
+     - 0x01
+   * - direction is 3, expected length is zero but direction is not none
+       (or the reverse), a NOP OUT with a direction, or a Query with
+       direction read
+     - 0x02
+   * - nonzero expected length with scatter entry count 0
+     - 0x03
+   * - a Query write longer than the maximum Data Out segment
+     - 0x05
+
+The data of a Query read comes back in the Query Response's data segment and
+is written to the response buffer.
+
+Scatter list
+------------
+
+A scatter list is an array of 16-byte entries: bytes 0 to 7 the buffer
+address (any byte alignment), bytes 8 to 11 its length in bytes (at least
+1), bytes 12 to 15 reserved. The transfer's bytes fill the entries in order.
+An entry of length 0, or data beyond the last entry, is an error (code 0x25)
+on the command, and those bytes are not written (Data In) or are sent as zeros
+(Data Out).
+
+Completion entry
+----------------
+
+A completion entry is 16 bytes, written as one AXI beat at CQ base + tail x
+16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0 to 1
+     - command identifier
+     - from the descriptor
+   * - 2
+     - SQ number (bits 4:0)
+     - queue the descriptor came from
+   * - 3
+     - phase (bit 0), kind (bits 3:1)
+     - kind 0 command, 1 task management, 2 queue event
+   * - 4 to 5
+     - SQ head (bits 11:0)
+     - the queue's stored head when the entry was built
+   * - 6
+     - SCSI status
+     -
+   * - 7
+     - UTP response
+     -
+   * - 8
+     - error code
+     - first error recorded on the command, 0 for none
+   * - 9
+     - flags
+     - overflow (bit 2) and underflow (bit 3) as in the device's header
+   * - 10 to 11
+     - reserved
+     -
+   * - 12 to 15
+     - residual count
+     -
+
+Status, response, flags and residual depend on how the command ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ended by
+     - Status
+     - Response
+     - Flags and residual
+   * - Response, NOP IN or Query Response from the device
+     - the header's status
+     - the header's response
+     - the header's flags and word 1
+   * - Reject naming the command's tag
+     - 0
+     - 0x80 (rejected)
+     - 0
+   * - Descriptor check failure
+     - 0
+     - 0x83 (not sent)
+     - 0
+
+The phase bit is 1 for every entry of the first pass through a CQ after it is
+enabled and flips each time the tail wraps to 0. Software consumes entries
+while their phase matches the phase it expects.
+
+The stored head of an SQ advances by one, in queue order, as each descriptor
+of the queue has been read into the engine. A slot between the last reported
+head and the tail must not be rewritten by software. The SQ head in an entry
+is therefore at least one past the index of the command's own descriptor and
+at most the tail, counting around the ring.
+
+Response buffer
+---------------
+
+When a command is answered by a Response, Query Response or Reject that names
+its tag, the whole UPIU (32-byte header followed by its data segment, sense
+data for example) is written to the response buffer, cut to the response
+buffer length, before the completion entry is written. A NOP IN is not
+written there.
+
+Register map
+------------
+
+Registers are 32 bits wide. The AXI4-Lite port takes one read and one write at
+a time, and the two run independently. Byte strobes are honoured. Every
+access gets an OKAY response. Unmapped addresses, and queue registers of
+queues at or above the configured number, read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4D4F5546
+     - 0x4D4F5546
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - 0x00010000
+   * - 0x0008
+     - CAPS
+     - RO
+     - [15:0] tags, [23:16] queues, [31:24] grants
+     - configuration
+   * - 0x0010
+     - CTRL
+     - RW
+     - [0] ENABLE
+     - 0
+   * - 0x0014
+     - STATUS
+     - RO
+     - [0] IDLE, [1] FATAL
+     - 1
+   * - 0x0018
+     - TAG_LIMIT
+     - RW
+     - [8:0] tags in flight, clamped to 1 to 256
+     - 256
+   * - 0x001C
+     - DOUT_SEG
+     - RW
+     - [16:0] maximum Data Out segment in bytes, rounded down to a multiple
+       of 8 and clamped to 64 to 65,536
+     - 8192
+   * - 0x0020
+     - GRANT_LIMIT
+     - RW
+     - [2:0] outstanding grants per tag, clamped to 1 to 4
+     - 4
+   * - 0x0024
+     - TM_CQ
+     - RW
+     - [4:0] CQ for task management and queue event entries
+     - 0
+   * - 0x0030
+     - ERR_COUNT
+     - RO
+     - error events since reset, saturating
+     - 0
+   * - 0x0034
+     - ERR_LOG
+     - RO, read pops
+     - [7:0] code, [15:8] tag, [16] tag valid, [19:17] source, [31] valid
+     - 0
+   * - 0x0038
+     - ERR_LOST
+     - RO
+     - error events not logged because the log was full, saturating
+     - 0
+   * - 0x003C
+     - LATE_COUNT
+     - RO
+     - late traffic packets dropped, saturating
+     - 0
+
+TAG_LIMIT takes a write only while CTRL.ENABLE is 0 and STATUS.IDLE is 1.
+The error log holds 16 entries. The source field names the unit that saw the
+error (0 fetcher, 1 receive parser, 2 DMA, 3 completion writer, 4 RTT
+engine).
+
+Submission queue n has its registers at 0x1000 + 0x40 x n, completion queue n
+at 0x2000 + 0x40 x n.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - SQ + 0x00
+     - SQ_BASE_LO
+     - RW
+     - [31:6] base address bits, bits 5:0 read 0
+     - 0
+   * - SQ + 0x04
+     - SQ_BASE_HI
+     - RW
+     - base address bits 63:32
+     - 0
+   * - SQ + 0x08
+     - SQ_SIZE
+     - RW
+     - [12:0] entries, clamped to 2 to 4,096
+     - 2
+   * - SQ + 0x0C
+     - SQ_CTRL
+     - RW
+     - [0] ENABLE, [12:8] CQ, [23:16] WEIGHT (0 is stored as 1)
+     - 0x00010000
+   * - SQ + 0x10
+     - SQ_TAIL
+     - RW
+     - [11:0] tail doorbell
+     - 0
+   * - SQ + 0x14
+     - SQ_HEAD
+     - RO
+     - [11:0] stored head, [16] HALTED
+     - 0
+   * - CQ + 0x00
+     - CQ_BASE_LO
+     - RW
+     - [31:4] base address bits, bits 3:0 read 0
+     - 0
+   * - CQ + 0x04
+     - CQ_BASE_HI
+     - RW
+     - base address bits 63:32
+     - 0
+   * - CQ + 0x08
+     - CQ_SIZE
+     - RW
+     - [12:0] entries, clamped to 2 to 4,096
+     - 2
+   * - CQ + 0x0C
+     - CQ_CTRL
+     - RW
+     - [0] ENABLE, [1] IRQ_ENABLE, [15:8] COUNT (0 is stored as 1),
+       [31:16] TIMER in units of 16 cycles, 0 for no timer
+     - 0x00000100
+   * - CQ + 0x10
+     - CQ_HEAD
+     - RW
+     - [11:0] head doorbell
+     - 0
+   * - CQ + 0x14
+     - CQ_TAIL
+     - RO
+     - [11:0] tail, [16] phase of the next entry
+     - 0
+
+The base, size and CQ number of a queue take writes only while the queue is
+disabled. While a queue is disabled its tail, heads and phase are held at
+their reset values (phase 1) and doorbell writes are ignored, so enabling a
+queue starts it empty. A doorbell value at or above the queue size is ignored
+and logged with code 0x40 (the log's tag field is the queue number, plus 0x20
+for a CQ). A software header with these offsets is in
+``sw/include/mo_ufshc_regs.h``.
+
+Operation
+---------
+
+Fetch
+~~~~~
+
+A queue has work when it is enabled, CTRL.ENABLE is set, it is not halted and
+its tail differs from the engine's fetch position. The fetcher serves such
+queues by weighted round robin: a queue sends up to WEIGHT descriptors in its
+turn, then the turn passes on. Up to 8 descriptors are prefetched, each read as
+one 64-byte burst. A doorbell written while the queue is being fetched is
+never lost, and the fetcher sees the new tail within a few cycles.
+
+Clearing CTRL.ENABLE stops fetching. Descriptors already fetched run to
+completion. STATUS.IDLE is 1 only when no tag is live, no descriptor is
+prefetched or being read and no completion is pending.
+
+Allocation
+~~~~~~~~~~
+
+Each fetched descriptor takes a free tag while fewer than TAG_LIMIT tags are
+live. Tags are handed out in no particular order. A tag stays live until its
+completion entry has been written and acknowledged.
+
+Reads
+~~~~~
+
+For a command with data, the engine reads the first scatter entries before it
+sends the Command UPIU. The device may send Data In UPIUs for any live read
+tag, interleaved with other tags at packet boundaries. Each Data In must start
+at the offset where the previous one for the tag ended (0 for the first) and
+stay within the expected length. Its payload is written through the scatter
+list at that offset.
+
+Writes
+~~~~~~
+
+Each RTT grants the bytes from its offset for its count. It must start where
+the tag's previous grant ended (0 for the first) and stay within the expected
+length, and a tag may hold at most GRANT_LIMIT grants not yet fully sent.
+Grants are served in the order their RTTs arrived. A grant of count C at
+offset O leaves as Data Out UPIUs at offsets O, O + S, O + 2S and so on, each
+min(S, bytes left) long, where S is DOUT_SEG. All segments of one grant leave
+before the first segment of the next grant. The engine sends Data Out only
+inside a grant, and each granted byte exactly once.
+
+Answers
+~~~~~~~
+
+A Response answers a SCSI command, a Query Response a Query and a NOP IN a NOP
+OUT. A Reject naming a command tag answers that command. The first answer for
+a tag wins, and anything for the tag after it is late traffic. After the
+answer the engine waits for every data write of the tag to be acknowledged,
+then writes the completion entry.
+
+Completion and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each SQ names its CQ in SQ_CTRL. A CQ is full when tail + 1 equals its head
+modulo its size. Entries for a full CQ wait, and other CQs keep completing.
+When tags run out because entries wait, allocation stops until software frees
+space. The order of entries across commands is free, also within one SQ.
+
+A CQ's interrupt is raised when the entries written since the last CQ_HEAD
+write reach COUNT, or when TIMER is nonzero and TIMER x 16 cycles have passed
+since the first such entry. It is raised only after the entry's own write has
+been acknowledged, and ``irq_o`` shows it while IRQ_ENABLE is set. A write to
+CQ_HEAD clears it, along with the count and the timer.
+
+AXI manager
+-----------
+
+The manager issues INCR bursts of 16-byte beats, at most 256 bytes long, that
+never cross a 4 KiB boundary. It keeps at most 16 reads and 16 writes
+outstanding, uses any of the 16 IDs, accepts read data of different IDs out of
+order and interleaved, and keeps ``r_ready`` and ``b_ready`` high. Write
+strobes mark the bytes written. Reads of partial beats read the whole beat.
+A completion entry is written only after every data and response buffer write
+of its command has been acknowledged, and nothing else is promised about the
+order of accesses.
+
+Receive checks and errors
+-------------------------
+
+Each check below is made on every received UPIU. An error on a command is
+kept (the first one only) and reported in its completion entry. Every error
+is also logged in ERR_LOG.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Code
+   * - Data In, RTT, Response, NOP IN, Query Response or Reject for a tag that
+       is not live or already answered
+     - packet dropped, LATE_COUNT incremented, nothing logged
+     -
+   * - Data In on a write or non-data command, RTT on a read or non-data
+       command
+     - UPIU dropped, error on the command, which still waits for its answer
+     - 0x10
+   * - Data In or RTT with offset not equal to the expected one
+     - same
+     - 0x11
+   * - Data In or RTT past the expected length
+     - same
+     - 0x12
+   * - Data In or RTT of length 0
+     - same
+     - 0x13
+   * - RTT while the tag already holds GRANT_LIMIT grants
+     - same
+     - 0x14
+   * - answer type that does not match the command's kind (for example a
+       NOP IN for a SCSI command)
+     - same
+     - 0x16
+   * - packet ending before its header or data segment is complete, or
+       running past it
+     - packet dropped up to its last beat, error on the command if it named
+       a live one. A Data In cut short has its missing bytes written as zeros
+     - 0x15
+   * - unknown transaction type
+     - packet dropped up to its last beat, logged
+     - 0x17
+   * - Task Management Response, or Reject of a Task Management Request
+     - dropped and logged, because this version sends no task management
+       requests
+     - 0x19
+   * - AXI error on a data write or read
+     - error on the command, the rest of its data dropped (reads return
+       zeros)
+     - 0x20
+   * - AXI error on a scatter list read
+     - error on the command, its data dropped
+     - 0x21
+   * - AXI error on a descriptor read
+     - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
+       completion, logged. Disabling the queue clears the halt
+     - 0x22
+   * - AXI error on a completion entry write
+     - entry lost, tag freed, no further entries written to that CQ until it
+       is disabled, logged
+     - 0x23
+   * - read error on Data Out after its header has gone out
+     - packet completed with zero bytes to its declared length, error on the
+       command, its later grants discarded
+     - 0x24
+
+The stream is never stalled by an error, and a command with an error still
+completes once it is answered.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - AXI4-Lite read and write of one register in the same cycle
+     - order free: the read returns the old or the new value
+   * - ERR_LOG read and a new error in the same cycle
+     - the popped entry is the oldest, the new one is kept
+   * - SQ_TAIL doorbell while the fetcher reads the same queue
+     - no doorbell is lost, the new tail is served
+   * - CQ_HEAD write while an entry is being posted to that CQ
+     - the entry is posted when the CQ has room by either head
+   * - two answers for one tag (Response and Reject, say)
+     - the first wins, the second is late traffic
+   * - Data In or RTT after the tag's answer
+     - late traffic
+   * - RTT while earlier grants of the tag are still being sent
+     - queued, up to GRANT_LIMIT per tag
+   * - Command UPIUs and Data Out waiting together
+     - they alternate packet by packet
+   * - entries of several commands ready for one or several CQs
+     - order free (round robin across CQs)
+   * - a queue disabled while its descriptors are in the engine
+     - those commands run to completion

@@ -1,0 +1,446 @@
+// Host transport engine top level: seven units on one clock.
+module mo_ufshc
+  import mo_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg,
+    parameter type axi_req_t = mo_pkg::axi_req_t,
+    parameter type axi_rsp_t = mo_pkg::axi_rsp_t,
+    parameter type axil_req_t = mo_pkg::axil_req_t,
+    parameter type axil_rsp_t = mo_pkg::axil_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Register map
+    input  axil_req_t axil_req_i,
+    output axil_rsp_t axil_rsp_o,
+
+    // Host memory
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    // One interrupt per completion queue
+    output logic [Cfg.NumQueues-1:0] irq_o,
+
+    // Link transmit stream
+    output logic [LinkDataWidth-1:0] link_tx_data_o,
+    output logic [LinkKeepWidth-1:0] link_tx_keep_o,
+    output logic                     link_tx_last_o,
+    output logic                     link_tx_valid_o,
+    input  logic                     link_tx_ready_i,
+
+    // Link receive stream
+    input  logic [LinkDataWidth-1:0] link_rx_data_i,
+    input  logic [LinkKeepWidth-1:0] link_rx_keep_i,
+    input  logic                     link_rx_last_i,
+    input  logic                     link_rx_valid_i,
+    output logic                     link_rx_ready_o
+);
+
+  localparam int unsigned NumQueues = Cfg.NumQueues;
+  localparam int unsigned NumTags = Cfg.NumTags;
+
+  // CONFIGURATION AND STATUS
+  glb_cfg_t                         glb_cfg;
+  sq_cfg_t       [   NumQueues-1:0] sq_cfg;
+  cq_cfg_t       [   NumQueues-1:0] cq_cfg;
+  qptr_t         [   NumQueues-1:0] sq_tail;
+  qptr_t         [   NumQueues-1:0] sq_head;
+  logic          [   NumQueues-1:0] sq_halted;
+  qptr_t         [   NumQueues-1:0] cq_head;
+  logic          [   NumQueues-1:0] cq_head_wr;
+  qptr_t         [   NumQueues-1:0] cq_tail;
+  logic                             sqf_idle;
+  logic                             tag_idle;
+  logic                             cpl_idle;
+  logic                             rx_late;
+
+  // ERROR EVENTS
+  logic          [   NumErrSrc-1:0] err_valid;
+  err_ev_t       [   NumErrSrc-1:0] err_ev;
+  logic          [NumTagErrSrc-1:0] tag_err_valid;
+  tag_err_t      [NumTagErrSrc-1:0] tag_err;
+
+  // DESCRIPTOR FETCH
+  logic                             desc_rd_req_valid;
+  logic                             desc_rd_req_ready;
+  desc_rd_req_t                     desc_rd_req;
+  logic                             desc_rd_rsp_valid;
+  desc_rd_rsp_t                     desc_rd_rsp;
+  logic                             sqe_valid;
+  logic                             sqe_ready;
+  sqe_t                             sqe;
+
+  // ALLOCATION BROADCAST
+  logic                             alloc_valid;
+  logic                             alloc_ready;
+  logic                             alloc_fire;
+  logic                             rx_alloc_ready;
+  logic                             dma_alloc_ready;
+  logic                             tm_alloc_ready;
+  alloc_t                           alloc;
+
+  // CONTEXT READ
+  logic                             ctx_rd_valid;
+  logic                             ctx_rd_ready;
+  tag_t                             ctx_rd_tag;
+  logic                             ctx_rsp_valid;
+  ctx_t                             ctx_rsp;
+
+  // COMMAND PATH
+  logic                             cmd_go_valid;
+  logic                             cmd_go_ready;
+  tag_t                             cmd_go_tag;
+  logic                             cmd_sent_valid;
+  tag_t                             cmd_sent_tag;
+  logic                             cmd_done_valid;
+  tag_t                             cmd_done_tag;
+  logic                             cmd_done_dropped;
+
+  // RECEIVE PATH
+  logic                             grant_valid;
+  logic                             grant_ready;
+  grant_t                           grant;
+  logic                             grant_done_valid;
+  tag_t                             grant_done_tag;
+  logic          [     NumTags-1:0] grant_held;
+  logic                             din_hdr_valid;
+  logic                             din_hdr_ready;
+  din_hdr_t                         din_hdr;
+  logic                             din_beat_valid;
+  logic                             din_beat_ready;
+  link_beat_t                       din_beat;
+  logic                             answer_valid;
+  answer_t                          answer;
+
+  // DATA OUT PATH
+  logic                             dout_rd_valid;
+  logic                             dout_rd_ready;
+  dout_rd_req_t                     dout_rd;
+  logic                             dout_data_valid;
+  dout_rd_data_t                    dout_data;
+  logic                             dout_seg_valid;
+  logic                             dout_seg_ready;
+  dout_seg_t                        dout_seg;
+  logic                             dout_beat_valid;
+  logic                             dout_beat_ready;
+  dout_beat_t                       dout_beat;
+
+  // TAG LIFECYCLE
+  logic          [     NumTags-1:0] tag_live;
+  logic          [     NumTags-1:0] tag_answered;
+  logic          [     NumTags-1:0] tag_aborting;
+  logic          [     NumTags-1:0] dma_busy;
+  logic                             retire_valid;
+  logic                             retire_ready;
+  retire_t                          retire;
+  logic                             free_valid;
+  tag_t                             free_tag;
+
+  // COMPLETION WRITES
+  logic                             cpl_wr_valid;
+  logic                             cpl_wr_ready;
+  cpl_wr_req_t                      cpl_wr;
+  logic                             cpl_ack_valid;
+  logic                             cpl_ack_err;
+
+  // Every per-tag table takes the record in the same cycle
+  assign alloc_ready = rx_alloc_ready & dma_alloc_ready & tm_alloc_ready;
+  assign alloc_fire  = alloc_valid & alloc_ready;
+
+  // REGISTERS AND DOORBELLS
+  mo_regs #(
+      .Cfg(Cfg),
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t)
+  ) u_regs (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .axil_req_i(axil_req_i),
+      .axil_rsp_o(axil_rsp_o),
+      .glb_cfg_o(glb_cfg),
+      .sq_cfg_o(sq_cfg),
+      .cq_cfg_o(cq_cfg),
+      .sq_tail_o(sq_tail),
+      .cq_head_o(cq_head),
+      .cq_head_wr_o(cq_head_wr),
+      .sq_head_i(sq_head),
+      .sq_halted_i(sq_halted),
+      .cq_tail_i(cq_tail),
+      .sqf_idle_i(sqf_idle),
+      .tag_idle_i(tag_idle),
+      .cpl_idle_i(cpl_idle),
+      .late_i(rx_late),
+      .err_valid_i(err_valid),
+      .err_i(err_ev)
+  );
+
+  // SUBMISSION FETCHER
+  mo_sqf #(
+      .Cfg(Cfg)
+  ) u_sqf (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .sq_cfg_i(sq_cfg),
+      .sq_tail_i(sq_tail),
+      .sq_head_o(sq_head),
+      .sq_halted_o(sq_halted),
+      .desc_rd_req_valid_o(desc_rd_req_valid),
+      .desc_rd_req_ready_i(desc_rd_req_ready),
+      .desc_rd_req_o(desc_rd_req),
+      .desc_rd_rsp_valid_i(desc_rd_rsp_valid),
+      .desc_rd_rsp_i(desc_rd_rsp),
+      .sqe_valid_o(sqe_valid),
+      .sqe_ready_i(sqe_ready),
+      .sqe_o(sqe),
+      .idle_o(sqf_idle),
+      .err_valid_o(err_valid[ErrSrcSqf]),
+      .err_o(err_ev[ErrSrcSqf])
+  );
+
+  // TAG ALLOCATOR AND CONTEXT SRAM
+  mo_tag #(
+      .Cfg(Cfg)
+  ) u_tag (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .sqe_valid_i(sqe_valid),
+      .sqe_ready_o(sqe_ready),
+      .sqe_i(sqe),
+      .alloc_valid_o(alloc_valid),
+      .alloc_ready_i(alloc_ready),
+      .alloc_o(alloc),
+      .ctx_rd_valid_i(ctx_rd_valid),
+      .ctx_rd_ready_o(ctx_rd_ready),
+      .ctx_rd_tag_i(ctx_rd_tag),
+      .ctx_rsp_valid_o(ctx_rsp_valid),
+      .ctx_rsp_o(ctx_rsp),
+      .free_valid_i(free_valid),
+      .free_tag_i(free_tag),
+      .idle_o(tag_idle)
+  );
+
+  // TRANSMIT BUILDER
+  mo_tx #(
+      .Cfg(Cfg)
+  ) u_tx (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cmd_go_valid_i(cmd_go_valid),
+      .cmd_go_ready_o(cmd_go_ready),
+      .cmd_go_tag_i(cmd_go_tag),
+      .ctx_rd_valid_o(ctx_rd_valid),
+      .ctx_rd_ready_i(ctx_rd_ready),
+      .ctx_rd_tag_o(ctx_rd_tag),
+      .ctx_rsp_valid_i(ctx_rsp_valid),
+      .ctx_rsp_i(ctx_rsp),
+      .dout_seg_valid_i(dout_seg_valid),
+      .dout_seg_ready_o(dout_seg_ready),
+      .dout_seg_i(dout_seg),
+      .dout_beat_valid_i(dout_beat_valid),
+      .dout_beat_ready_o(dout_beat_ready),
+      .dout_beat_i(dout_beat),
+      .aborting_i(tag_aborting),
+      .cmd_sent_valid_o(cmd_sent_valid),
+      .cmd_sent_tag_o(cmd_sent_tag),
+      .cmd_done_valid_o(cmd_done_valid),
+      .cmd_done_tag_o(cmd_done_tag),
+      .cmd_done_dropped_o(cmd_done_dropped),
+      .link_tx_data_o(link_tx_data_o),
+      .link_tx_keep_o(link_tx_keep_o),
+      .link_tx_last_o(link_tx_last_o),
+      .link_tx_valid_o(link_tx_valid_o),
+      .link_tx_ready_i(link_tx_ready_i)
+  );
+
+  // RECEIVE PARSER
+  mo_rx #(
+      .Cfg(Cfg)
+  ) u_rx (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .link_rx_data_i(link_rx_data_i),
+      .link_rx_keep_i(link_rx_keep_i),
+      .link_rx_last_i(link_rx_last_i),
+      .link_rx_valid_i(link_rx_valid_i),
+      .link_rx_ready_o(link_rx_ready_o),
+      .alloc_valid_i(alloc_fire),
+      .alloc_ready_o(rx_alloc_ready),
+      .alloc_i(alloc),
+      .live_i(tag_live),
+      .answered_i(tag_answered),
+      .aborting_i(tag_aborting),
+      .grant_valid_o(grant_valid),
+      .grant_ready_i(grant_ready),
+      .grant_o(grant),
+      .grant_done_valid_i(grant_done_valid),
+      .grant_done_tag_i(grant_done_tag),
+      .grant_held_o(grant_held),
+      .din_hdr_valid_o(din_hdr_valid),
+      .din_hdr_ready_i(din_hdr_ready),
+      .din_hdr_o(din_hdr),
+      .din_beat_valid_o(din_beat_valid),
+      .din_beat_ready_i(din_beat_ready),
+      .din_beat_o(din_beat),
+      .answer_valid_o(answer_valid),
+      .answer_o(answer),
+      .tag_err_valid_o(tag_err_valid[TagErrSrcRx]),
+      .tag_err_o(tag_err[TagErrSrcRx]),
+      .late_o(rx_late),
+      .err_valid_o(err_valid[ErrSrcRx]),
+      .err_o(err_ev[ErrSrcRx])
+  );
+
+  // SCATTER-GATHER DMA
+  mo_dma #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .axi_req_o(axi_req_o),
+      .axi_rsp_i(axi_rsp_i),
+      .alloc_valid_i(alloc_fire),
+      .alloc_ready_o(dma_alloc_ready),
+      .alloc_i(alloc),
+      .desc_rd_req_valid_i(desc_rd_req_valid),
+      .desc_rd_req_ready_o(desc_rd_req_ready),
+      .desc_rd_req_i(desc_rd_req),
+      .desc_rd_rsp_valid_o(desc_rd_rsp_valid),
+      .desc_rd_rsp_o(desc_rd_rsp),
+      .cmd_go_valid_o(cmd_go_valid),
+      .cmd_go_ready_i(cmd_go_ready),
+      .cmd_go_tag_o(cmd_go_tag),
+      .din_hdr_valid_i(din_hdr_valid),
+      .din_hdr_ready_o(din_hdr_ready),
+      .din_hdr_i(din_hdr),
+      .din_beat_valid_i(din_beat_valid),
+      .din_beat_ready_o(din_beat_ready),
+      .din_beat_i(din_beat),
+      .dout_rd_valid_i(dout_rd_valid),
+      .dout_rd_ready_o(dout_rd_ready),
+      .dout_rd_i(dout_rd),
+      .dout_data_valid_o(dout_data_valid),
+      .dout_data_o(dout_data),
+      .cpl_wr_valid_i(cpl_wr_valid),
+      .cpl_wr_ready_o(cpl_wr_ready),
+      .cpl_wr_i(cpl_wr),
+      .cpl_ack_valid_o(cpl_ack_valid),
+      .cpl_ack_err_o(cpl_ack_err),
+      .busy_o(dma_busy),
+      .tag_err_valid_o(tag_err_valid[TagErrSrcDma]),
+      .tag_err_o(tag_err[TagErrSrcDma]),
+      .err_valid_o(err_valid[ErrSrcDma]),
+      .err_o(err_ev[ErrSrcDma])
+  );
+
+  // RTT WRITE ENGINE
+  mo_rtt #(
+      .Cfg(Cfg)
+  ) u_rtt (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .grant_valid_i(grant_valid),
+      .grant_ready_o(grant_ready),
+      .grant_i(grant),
+      .grant_done_valid_o(grant_done_valid),
+      .grant_done_tag_o(grant_done_tag),
+      .answered_i(tag_answered),
+      .aborting_i(tag_aborting),
+      .dout_rd_valid_o(dout_rd_valid),
+      .dout_rd_ready_i(dout_rd_ready),
+      .dout_rd_o(dout_rd),
+      .dout_data_valid_i(dout_data_valid),
+      .dout_data_i(dout_data),
+      .dout_seg_valid_o(dout_seg_valid),
+      .dout_seg_ready_i(dout_seg_ready),
+      .dout_seg_o(dout_seg),
+      .dout_beat_valid_o(dout_beat_valid),
+      .dout_beat_ready_i(dout_beat_ready),
+      .dout_beat_o(dout_beat),
+      .tag_err_valid_o(tag_err_valid[TagErrSrcRtt]),
+      .tag_err_o(tag_err[TagErrSrcRtt]),
+      .err_valid_o(err_valid[ErrSrcRtt]),
+      .err_o(err_ev[ErrSrcRtt])
+  );
+
+  // TASK MANAGEMENT AND RECOVERY
+  mo_tm #(
+      .Cfg(Cfg)
+  ) u_tm (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_valid_i(alloc_fire),
+      .alloc_ready_o(tm_alloc_ready),
+      .alloc_i(alloc),
+      .cmd_sent_valid_i(cmd_sent_valid),
+      .cmd_sent_tag_i(cmd_sent_tag),
+      .cmd_done_valid_i(cmd_done_valid),
+      .cmd_done_tag_i(cmd_done_tag),
+      .cmd_done_dropped_i(cmd_done_dropped),
+      .answer_valid_i(answer_valid),
+      .answer_i(answer),
+      .tag_err_valid_i(tag_err_valid),
+      .tag_err_i(tag_err),
+      .dma_busy_i(dma_busy),
+      .grant_held_i(grant_held),
+      .live_o(tag_live),
+      .answered_o(tag_answered),
+      .aborting_o(tag_aborting),
+      .retire_valid_o(retire_valid),
+      .retire_ready_i(retire_ready),
+      .retire_o(retire),
+      .free_valid_i(free_valid),
+      .free_tag_i(free_tag)
+  );
+
+  // COMPLETION WRITER
+  mo_cpl #(
+      .Cfg(Cfg)
+  ) u_cpl (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .sq_cfg_i(sq_cfg),
+      .cq_cfg_i(cq_cfg),
+      .cq_head_i(cq_head),
+      .cq_head_wr_i(cq_head_wr),
+      .sq_head_i(sq_head),
+      .answer_valid_i(answer_valid),
+      .answer_i(answer),
+      .retire_valid_i(retire_valid),
+      .retire_ready_o(retire_ready),
+      .retire_i(retire),
+      .cpl_wr_valid_o(cpl_wr_valid),
+      .cpl_wr_ready_i(cpl_wr_ready),
+      .cpl_wr_o(cpl_wr),
+      .cpl_ack_valid_i(cpl_ack_valid),
+      .cpl_ack_err_i(cpl_ack_err),
+      .free_valid_o(free_valid),
+      .free_tag_o(free_tag),
+      .cq_tail_o(cq_tail),
+      .irq_o(irq_o),
+      .idle_o(cpl_idle),
+      .err_valid_o(err_valid[ErrSrcCpl]),
+      .err_o(err_ev[ErrSrcCpl])
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  alloc_no_drop_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc
+  ))
+  else $error("allocation record changed while stalled");
+  free_live_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> tag_live[free_tag])
+  else $error("tag freed while not live");
+`endif
+
+endmodule
