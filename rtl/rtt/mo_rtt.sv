@@ -1,0 +1,321 @@
+// RTT write engine that turns grants into Data Out segments and reads their bytes.
+module mo_rtt
+  import mo_pkg::*;
+  import mo_rtt_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the Data Out segment size is used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input glb_cfg_t glb_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Grants from the receive parser
+    input  logic   grant_valid_i,
+    output logic   grant_ready_o,
+    input  grant_t grant_i,
+    output logic   grant_done_valid_o,
+    output tag_t   grant_done_tag_o,
+
+    // Tag state
+    input logic [Cfg.NumTags-1:0] answered_i,
+    input logic [Cfg.NumTags-1:0] aborting_i,
+
+    // Data Out reads
+    output logic          dout_rd_valid_o,
+    input  logic          dout_rd_ready_i,
+    output dout_rd_req_t  dout_rd_o,
+    input  logic          dout_data_valid_i,
+    input  dout_rd_data_t dout_data_i,
+
+    // Segments to the transmit builder
+    output logic       dout_seg_valid_o,
+    input  logic       dout_seg_ready_i,
+    output dout_seg_t  dout_seg_o,
+    output logic       dout_beat_valid_o,
+    input  logic       dout_beat_ready_i,
+    output dout_beat_t dout_beat_o,
+
+    // Errors
+    output logic     tag_err_valid_o,
+    output tag_err_t tag_err_o,
+    output logic     err_valid_o,
+    output err_ev_t  err_o
+);
+
+  localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
+  localparam int unsigned SlotBytes = AxiStrbWidth;
+  localparam int unsigned NumSlots = Cfg.DoutBufBytes / SlotBytes;
+  localparam int unsigned SpaceWidth = $clog2(NumSlots + 1);
+  // One row stays unreserved, so a partial row write never lands on unread bytes.
+  localparam int unsigned UsableSlots = NumSlots - 2;
+  localparam int unsigned ReqBytes = 512;
+  localparam int unsigned ReqShift = $clog2(ReqBytes);
+  localparam int unsigned SlotShift = $clog2(SlotBytes);
+  localparam int unsigned ReqSlots = ReqBytes / SlotBytes;
+  localparam int unsigned ReqSlotWidth = $clog2(ReqSlots + 1);
+  localparam int unsigned ReqLenWidth = ReqShift + 1;
+  localparam int unsigned MinSegBytes = 64;
+
+  // TAG STOP VECTOR
+  logic [NumTags-1:0] failed_q;
+  logic [NumTags-1:0] stop;
+  logic               fail_valid;
+  tag_t               fail_tag;
+  logic [NumTags-1:0] fail_set;
+  tag_t               cur_tag_q;
+  logic               empty_open;
+
+  // A read error marks the tag until its answer, which then holds the stop on its own.
+  // A grant discarded before all its reads were issued marks the tag too, because the
+  // DMA walks each tag's offsets without gaps.
+  always_comb begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      fail_set[t] = (fail_valid && (fail_tag == tag_t'(t))) || (empty_open && (cur_tag_q == tag_t'(t)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= (failed_q | fail_set) & ~answered_i;
+    end
+  end
+
+  assign stop = answered_i | aborting_i | failed_q;
+
+  // CONFIGURATION
+  seg_len_t max_seg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_seg_q <= seg_len_t'(MinSegBytes);
+    end else if (glb_cfg_i.max_dout_seg < seg_len_t'(MinSegBytes)) begin
+      max_seg_q <= seg_len_t'(MinSegBytes);
+    end else begin
+      max_seg_q <= {glb_cfg_i.max_dout_seg[DoutSegWidth-1:3], 3'b000};
+    end
+  end
+
+  // GRANT QUEUE
+  localparam int unsigned GrantCountWidth = $clog2(Cfg.NumGrants + 1);
+
+  logic                         grant_head_valid;
+  logic                         grant_pop;
+  grant_t                       grant_head;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
+  // verilator lint_on UNUSEDSIGNAL
+
+  mo_fifo #(
+      .data_t(grant_t),
+      .Depth (Cfg.NumGrants)
+  ) u_grants (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (grant_valid_i),
+      .in_ready_o (grant_ready_o),
+      .in_data_i  (grant_i),
+      .out_valid_o(grant_head_valid),
+      .out_ready_i(grant_pop),
+      .out_data_o (grant_head),
+      .count_o    (grant_count)
+  );
+
+  // GRANT CURSOR
+  logic cur_valid_q;
+  lun_t cur_lun_q;
+  len_t cur_off_q;
+  len_t cur_rem_q;
+  logic cur_more_q;  // more than one segment left
+  logic cur_stop;
+  logic cur_finish;
+  logic cur_free;
+  logic open_fire;
+
+  assign cur_stop   = stop[cur_tag_q[TagIdxWidth-1:0]];
+  assign cur_finish = open_fire && (empty_open || !cur_more_q);
+  assign cur_free   = !cur_valid_q || cur_finish;
+  assign grant_pop  = cur_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+    end else if (cur_free) begin
+      cur_valid_q <= grant_head_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cur_free) begin
+      cur_tag_q  <= grant_head.tag;
+      cur_lun_q  <= grant_head.lun;
+      cur_off_q  <= grant_head.offset;
+      cur_rem_q  <= grant_head.count;
+      cur_more_q <= grant_head.count > len_t'(max_seg_q);
+    end else if (open_fire) begin
+      cur_off_q  <= cur_off_q + len_t'(max_seg_q);
+      cur_rem_q  <= cur_rem_q - len_t'(max_seg_q);
+      cur_more_q <= cur_rem_q > len_t'({max_seg_q, 1'b0});
+    end
+  end
+
+  // SEGMENT AND REQUEST ISSUE
+  logic                            seg_active_q;
+  seg_len_t                        seg_rem_q;
+  len_t                            seg_off_q;
+  tag_t                            seg_tag_q;
+  seg_id_t                         seg_sid_q;
+  seg_id_t                         seg_id_q;
+  logic         [  SpaceWidth-1:0] space_q;
+  logic         [  SpaceWidth-1:0] release_slots;
+  logic                            at_boundary;
+  seg_len_t                        new_len;
+  seg_len_t                        req_rem;
+  len_t                            req_off;
+  logic                            req_big;
+  logic         [ ReqLenWidth-1:0] req_len;
+  logic         [ ReqLenWidth-1:0] req_tail;
+  logic         [ReqSlotWidth-1:0] req_slots;
+  logic                            req_last;
+  logic                            out_free;
+  logic                            can_issue;
+  logic                            issue;
+  logic                            seg_open;
+  logic                            seg_push_ready;
+  seg_rec_t                        seg_push;
+  logic                            req_push_ready;
+  req_rec_t                        req_push;
+  logic                            dout_rd_valid_q;
+  dout_rd_req_t                    dout_rd_q;
+
+  assign at_boundary = cur_valid_q && !seg_active_q;
+  assign new_len = cur_more_q ? max_seg_q : cur_rem_q[DoutSegWidth-1:0];
+
+  // The first request of a segment leaves in the cycle the segment opens.
+  assign req_rem = seg_active_q ? seg_rem_q : new_len;
+  assign req_off = seg_active_q ? seg_off_q : cur_off_q;
+  assign req_big = |req_rem[DoutSegWidth-1:ReqShift];
+  assign req_len = req_big ? ReqLenWidth'(ReqBytes) : ReqLenWidth'(req_rem[ReqShift-1:0]);
+  assign req_tail = {1'b0, req_rem[ReqShift-1:0]} + ReqLenWidth'(SlotBytes - 1);
+  assign req_slots = req_big ? ReqSlotWidth'(ReqSlots) : ReqSlotWidth'(req_tail >> SlotShift);
+  assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
+
+  assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
+  assign can_issue = out_free && req_push_ready && (space_q >= SpaceWidth'(req_slots));
+  assign seg_open = at_boundary && !cur_stop && seg_push_ready && can_issue;
+  assign issue = seg_open || (seg_active_q && can_issue);
+  assign empty_open = at_boundary && cur_stop && seg_push_ready;
+  assign open_fire = seg_open || empty_open;
+
+  always_comb begin
+    seg_push.empty = empty_open;
+    seg_push.grant_last = empty_open || !cur_more_q;
+    seg_push.seg_id = seg_id_q;
+    seg_push.tag = cur_tag_q;
+    seg_push.lun = cur_lun_q;
+    seg_push.offset = cur_off_q;
+    seg_push.length = new_len;
+  end
+
+  always_comb begin
+    req_push.seg_id = seg_active_q ? seg_sid_q : seg_id_q;
+    req_push.tag = seg_active_q ? seg_tag_q : cur_tag_q;
+    req_push.seg_end = req_last;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_active_q <= 1'b0;
+      seg_id_q <= '0;
+      space_q <= SpaceWidth'(UsableSlots);
+      dout_rd_valid_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        seg_active_q <= !req_last;
+      end
+      if (open_fire) begin
+        seg_id_q <= seg_id_q + 1'b1;
+      end
+      space_q <= space_q - (issue ? SpaceWidth'(req_slots) : '0) + release_slots;
+      if (issue) begin
+        dout_rd_valid_q <= 1'b1;
+      end else if (dout_rd_ready_i) begin
+        dout_rd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      seg_rem_q <= req_rem - seg_len_t'(req_len);
+      seg_off_q <= req_off + len_t'(req_len);
+      dout_rd_q.tag <= req_push.tag;
+      dout_rd_q.offset <= req_off;
+      dout_rd_q.length <= len_t'(req_len);
+    end
+    if (seg_open) begin
+      seg_tag_q <= cur_tag_q;
+      seg_sid_q <= seg_id_q;
+    end
+  end
+
+  assign dout_rd_valid_o = dout_rd_valid_q;
+  assign dout_rd_o = dout_rd_q;
+
+  // DATA OUT BUFFER
+  mo_rtt_buf #(
+      .Cfg(Cfg)
+  ) u_buf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .seg_valid_i       (open_fire),
+      .seg_ready_o       (seg_push_ready),
+      .seg_i             (seg_push),
+      .req_valid_i       (issue),
+      .req_ready_o       (req_push_ready),
+      .req_i             (req_push),
+      .stop_i            (stop),
+      .release_o         (release_slots),
+      .dout_data_valid_i (dout_data_valid_i),
+      .dout_data_i       (dout_data_i),
+      .dout_seg_valid_o  (dout_seg_valid_o),
+      .dout_seg_ready_i  (dout_seg_ready_i),
+      .dout_seg_o        (dout_seg_o),
+      .dout_beat_valid_o (dout_beat_valid_o),
+      .dout_beat_ready_i (dout_beat_ready_i),
+      .dout_beat_o       (dout_beat_o),
+      .grant_done_valid_o(grant_done_valid_o),
+      .grant_done_tag_o  (grant_done_tag_o),
+      .fail_valid_o      (fail_valid),
+      .fail_tag_o        (fail_tag),
+      .tag_err_valid_o   (tag_err_valid_o),
+      .tag_err_o         (tag_err_o),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); grant_nonzero_a :
+  assert property (grant_valid_i |-> grant_i.count != '0);
+  space_range_a :
+  assert property (space_q <= SpaceWidth'(UsableSlots));
+  dout_rd_stable_a :
+  assert property (dout_rd_valid_o && !dout_rd_ready_i |=> dout_rd_valid_o && $stable(dout_rd_o));
+  dout_rd_length_a :
+  assert property (dout_rd_valid_o |-> dout_rd_o.length != '0 && dout_rd_o.length <= ReqBytes);
+  seg_fits_a :
+  assert property (seg_open |-> new_len != '0 && new_len <= max_seg_q);
+  issue_room_a :
+  assert property (issue |-> req_push_ready && out_free);
+`endif
+
+endmodule
