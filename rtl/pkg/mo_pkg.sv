@@ -1,6 +1,10 @@
 // Shared sizes, wire formats and unit-to-unit records of the host transport engine.
 package mo_pkg;
 
+  // Constants here serve every unit, the proofs and the software header, and
+  // no single build uses all of them.
+  // verilator lint_off UNUSEDPARAM
+
   // CONFIGURATION
   typedef struct packed {
     int unsigned NumQueues;      // submission and completion queues, 1 to 32
@@ -522,5 +526,7 @@ package mo_pkg;
   localparam int unsigned TagErrSrcDma = 1;
   localparam int unsigned TagErrSrcRtt = 2;
   localparam int unsigned NumTagErrSrc = 3;
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage
