@@ -1,0 +1,97 @@
+// Pending tags of every completion queue, one linked list per queue.
+module mo_cpl_list #(
+    parameter int unsigned NumQueues = 32,
+    parameter int unsigned NumTags = 256,
+    localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1,
+    localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     link_valid_i,
+    input  logic [QueueIdxWidth-1:0] link_queue_i,
+    input  logic [  TagIdxWidth-1:0] link_tag_i,
+    input  logic                     pop_valid_i,
+    input  logic [QueueIdxWidth-1:0] pop_queue_i,
+    output logic [  TagIdxWidth-1:0] pop_tag_o,
+    output logic [    NumQueues-1:0] nonempty_o,
+    output logic                     empty_o
+);
+
+  localparam int unsigned CountWidth = $clog2(NumTags + 1);
+
+  typedef logic [TagIdxWidth-1:0] tag_idx_t;
+  typedef logic [QueueIdxWidth-1:0] queue_idx_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  tag_idx_t head_q[NumQueues];
+  tag_idx_t tail_q[NumQueues];
+  count_t count_q[NumQueues];
+  tag_idx_t next_q[NumTags];
+  tag_idx_t pop_next;
+
+  assign pop_tag_o = head_q[pop_queue_i];
+  assign pop_next  = next_q[pop_tag_o];
+
+  // NEXT POINTERS
+  // The tail of an empty list is stale and may name a tag now queued elsewhere,
+  // so its pointer is left alone. Pointers are read only after being written,
+  // and are not reset.
+  always_ff @(posedge clk_i) begin
+    if (link_valid_i && nonempty_o[link_queue_i]) begin
+      next_q[tail_q[link_queue_i]] <= link_tag_i;
+    end
+  end
+
+  // HEAD, TAIL AND COUNT
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+    logic link_here;
+    logic pop_here;
+    logic restart;
+
+    assign link_here = link_valid_i && (link_queue_i == queue_idx_t'(q));
+    assign pop_here = pop_valid_i && (pop_queue_i == queue_idx_t'(q));
+
+    // The new tag becomes the head of an empty list, or of one emptied this cycle.
+    assign restart = link_here && ((count_q[q] == '0) || (pop_here && (count_q[q] == count_t'(1))));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q[q]  <= '0;
+        tail_q[q]  <= '0;
+        count_q[q] <= '0;
+      end else begin
+        if (restart) begin
+          head_q[q] <= link_tag_i;
+        end else if (pop_here) begin
+          head_q[q] <= pop_next;
+        end
+        if (link_here) begin
+          tail_q[q] <= link_tag_i;
+        end
+        count_q[q] <= count_q[q] + count_t'(link_here) - count_t'(pop_here);
+      end
+    end
+
+    assign nonempty_o[q] = (count_q[q] != '0);
+  end
+
+  assign empty_o = (nonempty_o == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); link_queue_range_a :
+  assert property (link_valid_i |-> 32'(link_queue_i) < NumQueues);
+  pop_queue_range_a :
+  assert property (pop_valid_i |-> 32'(pop_queue_i) < NumQueues);
+  pop_nonempty_a :
+  assert property (pop_valid_i |-> nonempty_o[pop_queue_i]);
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_checks
+    count_range_a :
+    assert property (32'(count_q[q]) <= NumTags);
+  end
+`endif
+
+endmodule

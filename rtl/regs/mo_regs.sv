@@ -1,0 +1,629 @@
+// Register file, doorbells and error log behind the AXI4-Lite port.
+module mo_regs
+  import mo_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg,
+    parameter type axil_req_t = mo_pkg::axil_req_t,
+    parameter type axil_rsp_t = mo_pkg::axil_rsp_t
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // The protection bits and the byte offset inside a word carry no meaning here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  axil_req_t                     axil_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output axil_rsp_t                     axil_rsp_o,
+    output glb_cfg_t                      glb_cfg_o,
+    output sq_cfg_t   [Cfg.NumQueues-1:0] sq_cfg_o,
+    output cq_cfg_t   [Cfg.NumQueues-1:0] cq_cfg_o,
+    output qptr_t     [Cfg.NumQueues-1:0] sq_tail_o,
+    output qptr_t     [Cfg.NumQueues-1:0] cq_head_o,
+    output logic      [Cfg.NumQueues-1:0] cq_head_wr_o,
+    input  qptr_t     [Cfg.NumQueues-1:0] sq_head_i,
+    input  logic      [Cfg.NumQueues-1:0] sq_halted_i,
+    input  qptr_t     [Cfg.NumQueues-1:0] cq_tail_i,
+    input  logic                          sqf_idle_i,
+    input  logic                          tag_idle_i,
+    input  logic                          cpl_idle_i,
+    input  logic                          late_i,
+    input  logic      [    NumErrSrc-1:0] err_valid_i,
+    input  err_ev_t   [    NumErrSrc-1:0] err_i
+);
+
+  localparam int unsigned NumQueues = Cfg.NumQueues;
+  localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned GrantsPerTag = Cfg.GrantsPerTag;
+  localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+  localparam int unsigned NumLogSrc = NumErrSrc + 1;
+  localparam int unsigned ErrSrcRegs = NumErrSrc;  // doorbell errors raised here
+
+  typedef logic [AxilDataWidth-1:0] word_t;
+  typedef logic [QueueIdxWidth-1:0] queue_idx_t;
+  typedef logic [AxilDataWidth/8-1:0] strb_t;
+  typedef logic [AxilAddrWidth-1:2] reg_addr_t;
+
+  // IDENTITY
+  localparam word_t IdValue = 32'h4D4F_5546;
+  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t CapsValue = {8'(Cfg.NumGrants), 8'(NumQueues), 16'(NumTags)};
+
+  // ADDRESS MAP
+  localparam logic [3:0] PageGlobal = 4'h0;
+  localparam logic [3:0] PageSq = 4'h1;
+  localparam logic [3:0] PageCq = 4'h2;
+
+  localparam logic [3:0] WordId = 4'h0;
+  localparam logic [3:0] WordVersion = 4'h1;
+  localparam logic [3:0] WordCaps = 4'h2;
+  localparam logic [3:0] WordCtrl = 4'h4;
+  localparam logic [3:0] WordStatus = 4'h5;
+  localparam logic [3:0] WordTagLimit = 4'h6;
+  localparam logic [3:0] WordDoutSeg = 4'h7;
+  localparam logic [3:0] WordGrantLimit = 4'h8;
+  localparam logic [3:0] WordTmCq = 4'h9;
+  localparam logic [3:0] WordErrCount = 4'hC;
+  localparam logic [3:0] WordErrLog = 4'hD;
+  localparam logic [3:0] WordErrLost = 4'hE;
+  localparam logic [3:0] WordLateCount = 4'hF;
+
+  localparam logic [3:0] WordBaseLo = 4'h0;
+  localparam logic [3:0] WordBaseHi = 4'h1;
+  localparam logic [3:0] WordSize = 4'h2;
+  localparam logic [3:0] WordQueueCtrl = 4'h3;
+  localparam logic [3:0] WordDoorbell = 4'h4;
+  localparam logic [3:0] WordPointer = 4'h5;
+
+  // Field limits
+  localparam qsize_t MinQueueSize = 13'd2;
+  localparam qsize_t MaxQueueSize = 13'd4096;
+  localparam logic [DoutSegWidth-1:0] MinDoutSeg = 17'd64;
+  localparam logic [DoutSegWidth-1:0] MaxDoutSeg = 17'd65536;
+  localparam logic [DoutSegWidth-1:0] ResetDoutSeg = 17'd8192;
+  localparam logic [TagWidth:0] MaxTagLimit = (TagWidth + 1)'(NumTags);
+  localparam logic [2:0] MaxGrantLimit = 3'(GrantsPerTag);
+  localparam logic [7:0] CqTagOffset = 8'h20;  // log tag field of a CQ doorbell error
+  localparam logic [15:0] CqInfoOffset = 16'h100;
+
+  typedef enum logic [1:0] {
+    AreaNone,
+    AreaGlobal,
+    AreaSq,
+    AreaCq
+  } area_e;
+
+  typedef struct packed {
+    area_e      area;
+    queue_idx_t index;
+    logic [3:0] word;
+  } reg_sel_t;
+
+  // Takes the word address, bits 15:2 of the byte address.
+  function automatic reg_sel_t decode(logic [AxilAddrWidth-1:2] addr);
+    reg_sel_t sel;
+    logic [QueueIdWidth-1:0] number;
+    number = addr[6+:QueueIdWidth];
+    sel.area = AreaNone;
+    sel.index = queue_idx_t'(number);
+    sel.word = addr[5:2];
+    case (addr[15:12])
+      PageGlobal: if (addr[11:6] == '0) sel.area = AreaGlobal;
+      PageSq: if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaSq;
+      PageCq: if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaCq;
+      default: sel.area = AreaNone;
+    endcase
+    return sel;
+  endfunction
+
+  function automatic logic [AxilDataWidth-1:0] strobe_mask(strb_t strb);
+    logic [AxilDataWidth-1:0] mask;
+    for (int unsigned b = 0; b < AxilDataWidth / 8; b++) begin
+      mask[8*b+:8] = {8{strb[b]}};
+    end
+    return mask;
+  endfunction
+
+  // STATE
+  glb_cfg_t                 glb_q;
+  sq_cfg_t  [NumQueues-1:0] sq_cfg_q;
+  cq_cfg_t  [NumQueues-1:0] cq_cfg_q;
+  qptr_t    [NumQueues-1:0] sq_tail_q;
+  qptr_t    [NumQueues-1:0] cq_head_q;
+  logic     [NumQueues-1:0] cq_head_wr_q;
+  logic     [NumQueues-1:0] cq_phase_q;
+  qptr_t    [NumQueues-1:0] cq_tail_seen_q;
+  logic                     idle_q;
+
+  // ERROR LOG
+  logic     [NumLogSrc-1:0] log_valid;
+  err_ev_t  [NumLogSrc-1:0] log_ev;
+  logic                     db_err_valid;
+  err_ev_t                  db_err;
+  logic                     log_pop;
+  word_t                    log_word;
+  word_t                    err_count;
+  word_t                    err_lost;
+  word_t                    late_count;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumErrSrc; s++) begin
+      log_valid[s] = err_valid_i[s];
+      log_ev[s] = err_i[s];
+    end
+    log_valid[ErrSrcRegs] = db_err_valid;
+    log_ev[ErrSrcRegs] = db_err;
+  end
+
+  mo_regs_errlog #(
+      .NumSrc(NumLogSrc),
+      .Depth (16)
+  ) u_errlog (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .err_valid_i (log_valid),
+      .err_i       (log_ev),
+      .late_i      (late_i),
+      .pop_i       (log_pop),
+      .log_word_o  (log_word),
+      .err_count_o (err_count),
+      .err_lost_o  (err_lost),
+      .late_count_o(late_count)
+  );
+
+  // REGISTER VIEW
+  function automatic word_t view(reg_sel_t sel);
+    word_t   value;
+    sq_cfg_t sq;
+    cq_cfg_t cq;
+    value = '0;
+    sq = sq_cfg_q[sel.index];
+    cq = cq_cfg_q[sel.index];
+    case (sel.area)
+      AreaGlobal: begin
+        case (sel.word)
+          WordId: value = IdValue;
+          WordVersion: value = VersionValue;
+          WordCaps: value = CapsValue;
+          WordCtrl: value = word_t'(glb_q.enable);
+          WordStatus: value = word_t'(idle_q);
+          WordTagLimit: value = word_t'(glb_q.tag_limit);
+          WordDoutSeg: value = word_t'(glb_q.max_dout_seg);
+          WordGrantLimit: value = word_t'(glb_q.grant_limit);
+          WordTmCq: value = word_t'(glb_q.tm_cq);
+          WordErrCount: value = err_count;
+          WordErrLog: value = log_word;
+          WordErrLost: value = err_lost;
+          WordLateCount: value = late_count;
+          default: value = '0;
+        endcase
+      end
+      AreaSq: begin
+        case (sel.word)
+          WordBaseLo: value = {sq.base[31:6], 6'b0};
+          WordBaseHi: value = sq.base[63:32];
+          WordSize: value = word_t'(sq.size);
+          WordQueueCtrl: value = {8'b0, sq.weight, 3'b0, sq.cq_id, 7'b0, sq.enable};
+          WordDoorbell: value = word_t'(sq_tail_q[sel.index]);
+          WordPointer: value = {15'b0, sq_halted_i[sel.index], 4'b0, sq_head_i[sel.index]};
+          default: value = '0;
+        endcase
+      end
+      AreaCq: begin
+        case (sel.word)
+          WordBaseLo: value = {cq.base[31:4], 4'b0};
+          WordBaseHi: value = cq.base[63:32];
+          WordSize: value = word_t'(cq.size);
+          WordQueueCtrl:
+          value = {cq.coalesce_time, cq.coalesce_count, 6'b0, cq.irq_enable, cq.enable};
+          WordDoorbell: value = word_t'(cq_head_q[sel.index]);
+          WordPointer: value = {15'b0, cq_phase_q[sel.index], 4'b0, cq_tail_i[sel.index]};
+          default: value = '0;
+        endcase
+      end
+      AreaNone: value = '0;
+      default:  value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // READ CHANNEL
+  logic      ar_ready_q;
+  logic      ar_held_q;
+  reg_addr_t rd_addr_q;
+  logic      r_valid_q;
+  word_t     r_data_q;
+  logic      ar_fire;
+  logic      r_fire;
+  logic      rd_fetch;
+  logic      ar_held_d;
+  reg_sel_t  rd_sel;
+
+  assign ar_fire   = axil_req_i.ar_valid && ar_ready_q;
+  assign r_fire    = r_valid_q && axil_req_i.r_ready;
+  assign rd_fetch  = ar_held_q && !r_valid_q;
+  assign ar_held_d = (ar_held_q && !r_fire) || ar_fire;
+  assign rd_sel    = decode(rd_addr_q);
+  assign log_pop   = rd_fetch && (rd_sel.area == AreaGlobal) && (rd_sel.word == WordErrLog);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_ready_q <= 1'b0;
+      ar_held_q  <= 1'b0;
+      r_valid_q  <= 1'b0;
+    end else begin
+      ar_ready_q <= !ar_held_d;
+      ar_held_q  <= ar_held_d;
+      if (rd_fetch) begin
+        r_valid_q <= 1'b1;
+      end else if (r_fire) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_fire) begin
+      rd_addr_q <= axil_req_i.ar.addr[AxilAddrWidth-1:2];
+    end
+    if (rd_fetch) begin
+      r_data_q <= view(rd_sel);
+    end
+  end
+
+  // WRITE CHANNEL
+  logic      aw_ready_q;
+  logic      w_ready_q;
+  logic      aw_held_q;
+  logic      w_held_q;
+  logic      wr_busy_q;
+  logic      commit_q;
+  logic      b_valid_q;
+  reg_addr_t wr_addr_q;
+  word_t     wr_data_q;
+  strb_t     wr_strb_q;
+  reg_sel_t  wr_sel_q;
+  word_t     wr_value_q;
+  logic      aw_fire;
+  logic      w_fire;
+  logic      b_fire;
+  logic      wr_start;
+  logic      aw_held_d;
+  logic      w_held_d;
+  reg_sel_t  wr_sel;
+  word_t     wr_mask;
+
+  assign aw_fire   = axil_req_i.aw_valid && aw_ready_q;
+  assign w_fire    = axil_req_i.w_valid && w_ready_q;
+  assign b_fire    = b_valid_q && axil_req_i.b_ready;
+  assign wr_start  = aw_held_q && w_held_q && !wr_busy_q;
+  assign aw_held_d = (aw_held_q && !b_fire) || aw_fire;
+  assign w_held_d  = (w_held_q && !b_fire) || w_fire;
+  assign wr_sel    = decode(wr_addr_q);
+  assign wr_mask   = strobe_mask(wr_strb_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_ready_q <= 1'b0;
+      w_ready_q  <= 1'b0;
+      aw_held_q  <= 1'b0;
+      w_held_q   <= 1'b0;
+      wr_busy_q  <= 1'b0;
+      commit_q   <= 1'b0;
+      b_valid_q  <= 1'b0;
+    end else begin
+      aw_ready_q <= !aw_held_d;
+      w_ready_q  <= !w_held_d;
+      aw_held_q  <= aw_held_d;
+      w_held_q   <= w_held_d;
+      commit_q   <= wr_start;
+      if (wr_start) begin
+        wr_busy_q <= 1'b1;
+      end else if (b_fire) begin
+        wr_busy_q <= 1'b0;
+      end
+      if (commit_q) begin
+        b_valid_q <= 1'b1;
+      end else if (b_fire) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Strobed bytes replace those of the current value.
+  always_ff @(posedge clk_i) begin
+    if (aw_fire) begin
+      wr_addr_q <= axil_req_i.aw.addr[AxilAddrWidth-1:2];
+    end
+    if (w_fire) begin
+      wr_data_q <= axil_req_i.w.data;
+      wr_strb_q <= axil_req_i.w.strb;
+    end
+    if (wr_start) begin
+      wr_sel_q   <= wr_sel;
+      wr_value_q <= (view(wr_sel) & ~wr_mask) | (wr_data_q & wr_mask);
+    end
+  end
+
+  // COMMIT CHECKS
+  qsize_t                    wr_sq_size;
+  qsize_t                    wr_cq_size;
+  logic                      wr_sq_enable;
+  logic                      wr_cq_enable;
+  qptr_t                     wr_ptr;
+  logic                      sq_hit;
+  logic                      cq_hit;
+  logic                      glb_hit;
+  logic                      sq_db_ok;
+  logic                      cq_db_ok;
+  logic                      sq_db_write;
+  logic                      cq_db_write;
+  qsize_t                    wr_size;
+  logic   [QueueIdWidth-1:0] wr_cq_field;
+  logic                      wr_cq_field_ok;
+  logic   [             7:0] wr_weight;
+  logic   [             7:0] wr_count;
+
+  assign wr_sq_size = sq_cfg_q[wr_sel_q.index].size;
+  assign wr_cq_size = cq_cfg_q[wr_sel_q.index].size;
+  assign wr_sq_enable = sq_cfg_q[wr_sel_q.index].enable;
+  assign wr_cq_enable = cq_cfg_q[wr_sel_q.index].enable;
+  assign wr_ptr = wr_value_q[QueuePtrWidth-1:0];
+  assign sq_hit = commit_q && (wr_sel_q.area == AreaSq);
+  assign cq_hit = commit_q && (wr_sel_q.area == AreaCq);
+  assign glb_hit = commit_q && (wr_sel_q.area == AreaGlobal);
+
+  assign sq_db_write = sq_hit && (wr_sel_q.word == WordDoorbell) && wr_sq_enable;
+  assign cq_db_write = cq_hit && (wr_sel_q.word == WordDoorbell) && wr_cq_enable;
+  assign sq_db_ok = {1'b0, wr_ptr} < wr_sq_size;
+  assign cq_db_ok = {1'b0, wr_ptr} < wr_cq_size;
+
+  assign wr_size = (wr_value_q[QueueSizeWidth-1:0] < MinQueueSize) ? MinQueueSize :
+                   (wr_value_q[QueueSizeWidth-1:0] > MaxQueueSize) ? MaxQueueSize :
+                   wr_value_q[QueueSizeWidth-1:0];
+  assign wr_cq_field = wr_value_q[8+:QueueIdWidth];
+  assign wr_cq_field_ok = 32'(wr_cq_field) < NumQueues;
+  assign wr_weight = (wr_value_q[23:16] == '0) ? 8'd1 : wr_value_q[23:16];
+  assign wr_count = (wr_value_q[15:8] == '0) ? 8'd1 : wr_value_q[15:8];
+
+  // Rejected doorbells go to the log as source ErrSrcRegs.
+  always_comb begin
+    db_err_valid = (sq_db_write && !sq_db_ok) || (cq_db_write && !cq_db_ok);
+    db_err = '0;
+    db_err.code = ErrDoorbell;
+    db_err.tag_valid = 1'b0;
+    db_err.tag = tag_t'(wr_sel_q.index);
+    db_err.info = 16'(wr_sel_q.index);
+    if (cq_hit) begin
+      db_err.tag  = CqTagOffset + tag_t'(wr_sel_q.index);
+      db_err.info = CqInfoOffset + 16'(wr_sel_q.index);
+    end
+  end
+
+  // GLOBAL REGISTERS
+  logic [      TagWidth:0] tag_limit_value;
+  logic [DoutSegWidth-1:0] dout_seg_round;
+  logic [DoutSegWidth-1:0] dout_seg_value;
+  logic [             2:0] grant_limit_value;
+  logic                    tm_cq_ok;
+
+  assign tag_limit_value = (wr_value_q[TagWidth:0] == '0) ? (TagWidth + 1)'(1) :
+                           (wr_value_q[TagWidth:0] > MaxTagLimit) ? MaxTagLimit :
+                           wr_value_q[TagWidth:0];
+  assign dout_seg_round = {wr_value_q[DoutSegWidth-1:3], 3'b0};
+  assign dout_seg_value = (dout_seg_round < MinDoutSeg) ? MinDoutSeg :
+                          (dout_seg_round > MaxDoutSeg) ? MaxDoutSeg : dout_seg_round;
+  assign tm_cq_ok = 32'(wr_value_q[QueueIdWidth-1:0]) < NumQueues;
+  assign grant_limit_value = (wr_value_q[2:0] == '0) ? 3'd1 :
+                             (wr_value_q[2:0] > MaxGrantLimit) ? MaxGrantLimit : wr_value_q[2:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      glb_q.enable       <= 1'b0;
+      glb_q.tag_limit    <= MaxTagLimit;
+      glb_q.max_dout_seg <= ResetDoutSeg;
+      glb_q.grant_limit  <= MaxGrantLimit;
+      glb_q.tm_cq        <= '0;
+      idle_q             <= 1'b1;
+    end else begin
+      idle_q <= sqf_idle_i && tag_idle_i && cpl_idle_i;
+      if (glb_hit) begin
+        case (wr_sel_q.word)
+          WordCtrl: glb_q.enable <= wr_value_q[0];
+          WordTagLimit: begin
+            if (idle_q && !glb_q.enable) begin
+              glb_q.tag_limit <= tag_limit_value;
+            end
+          end
+          WordDoutSeg: glb_q.max_dout_seg <= dout_seg_value;
+          WordGrantLimit: glb_q.grant_limit <= grant_limit_value;
+          WordTmCq: begin
+            if (tm_cq_ok) begin
+              glb_q.tm_cq <= wr_value_q[QueueIdWidth-1:0];
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // QUEUE REGISTERS
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+    logic sq_here;
+    logic cq_here;
+
+    assign sq_here = sq_hit && (wr_sel_q.index == queue_idx_t'(q));
+    assign cq_here = cq_hit && (wr_sel_q.index == queue_idx_t'(q));
+
+    // Submission queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sq_cfg_q[q].base   <= '0;
+        sq_cfg_q[q].size   <= MinQueueSize;
+        sq_cfg_q[q].enable <= 1'b0;
+        sq_cfg_q[q].cq_id  <= '0;
+        sq_cfg_q[q].weight <= 8'd1;
+      end else if (sq_here) begin
+        case (wr_sel_q.word)
+          WordBaseLo: if (!sq_cfg_q[q].enable) sq_cfg_q[q].base[31:6] <= wr_value_q[31:6];
+          WordBaseHi: if (!sq_cfg_q[q].enable) sq_cfg_q[q].base[63:32] <= wr_value_q;
+          WordSize: if (!sq_cfg_q[q].enable) sq_cfg_q[q].size <= wr_size;
+          WordQueueCtrl: begin
+            sq_cfg_q[q].enable <= wr_value_q[0];
+            sq_cfg_q[q].weight <= wr_weight;
+            if (!sq_cfg_q[q].enable && wr_cq_field_ok) begin
+              sq_cfg_q[q].cq_id <= wr_cq_field;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sq_tail_q[q] <= '0;
+      end else if (!sq_cfg_q[q].enable) begin
+        sq_tail_q[q] <= '0;
+      end else if (sq_here && sq_db_write && sq_db_ok) begin
+        sq_tail_q[q] <= wr_ptr;
+      end
+    end
+
+    // Completion queue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cq_cfg_q[q].base           <= '0;
+        cq_cfg_q[q].size           <= MinQueueSize;
+        cq_cfg_q[q].enable         <= 1'b0;
+        cq_cfg_q[q].irq_enable     <= 1'b0;
+        cq_cfg_q[q].coalesce_count <= 8'd1;
+        cq_cfg_q[q].coalesce_time  <= '0;
+      end else if (cq_here) begin
+        case (wr_sel_q.word)
+          WordBaseLo: if (!cq_cfg_q[q].enable) cq_cfg_q[q].base[31:4] <= wr_value_q[31:4];
+          WordBaseHi: if (!cq_cfg_q[q].enable) cq_cfg_q[q].base[63:32] <= wr_value_q;
+          WordSize:   if (!cq_cfg_q[q].enable) cq_cfg_q[q].size <= wr_size;
+          WordQueueCtrl: begin
+            cq_cfg_q[q].enable         <= wr_value_q[0];
+            cq_cfg_q[q].irq_enable     <= wr_value_q[1];
+            cq_cfg_q[q].coalesce_count <= wr_count;
+            cq_cfg_q[q].coalesce_time  <= wr_value_q[31:16];
+          end
+          default:    ;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cq_head_q[q]    <= '0;
+        cq_head_wr_q[q] <= 1'b0;
+      end else begin
+        cq_head_wr_q[q] <= cq_here && cq_db_write && cq_db_ok;
+        if (!cq_cfg_q[q].enable) begin
+          cq_head_q[q] <= '0;
+        end else if (cq_here && cq_db_write && cq_db_ok) begin
+          cq_head_q[q] <= wr_ptr;
+        end
+      end
+    end
+
+    // The writer keeps the phase with its own tail, and only the tail is wired out.
+    // It is rebuilt here from the tail, which moves by one entry at a time and
+    // returns to 0 only on a wrap while the queue is enabled.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cq_phase_q[q]     <= 1'b1;
+        cq_tail_seen_q[q] <= '0;
+      end else begin
+        cq_tail_seen_q[q] <= cq_tail_i[q];
+        if (!cq_cfg_q[q].enable) begin
+          cq_phase_q[q] <= 1'b1;
+        end else if ((cq_tail_i[q] != cq_tail_seen_q[q]) && (cq_tail_i[q] == '0)) begin
+          cq_phase_q[q] <= !cq_phase_q[q];
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign glb_cfg_o    = glb_q;
+  assign sq_cfg_o     = sq_cfg_q;
+  assign cq_cfg_o     = cq_cfg_q;
+  assign sq_tail_o    = sq_tail_q;
+  assign cq_head_o    = cq_head_q;
+  assign cq_head_wr_o = cq_head_wr_q;
+
+  always_comb begin
+    axil_rsp_o          = '0;
+    axil_rsp_o.aw_ready = aw_ready_q;
+    axil_rsp_o.w_ready  = w_ready_q;
+    axil_rsp_o.b_resp   = AxiRespOkay;
+    axil_rsp_o.b_valid  = b_valid_q;
+    axil_rsp_o.ar_ready = ar_ready_q;
+    axil_rsp_o.r_data   = r_data_q;
+    axil_rsp_o.r_resp   = AxiRespOkay;
+    axil_rsp_o.r_valid  = r_valid_q;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // Handshakes
+  b_stable_a :
+  assert property (b_valid_q && !axil_req_i.b_ready |=> b_valid_q);
+  r_stable_a :
+  assert property (r_valid_q && !axil_req_i.r_ready |=> r_valid_q && $stable(r_data_q));
+  one_write_a :
+  assert property (aw_ready_q |-> !aw_held_q);
+  one_read_a :
+  assert property (ar_ready_q |-> !ar_held_q);
+  commit_once_a :
+  assert property (commit_q |=> !commit_q);
+
+  // Stored values stay in range
+  glb_range_a :
+  assert property (glb_q.tag_limit >= 1 && glb_q.tag_limit <= MaxTagLimit &&
+                   glb_q.grant_limit >= 1 && glb_q.grant_limit <= MaxGrantLimit &&
+                   glb_q.max_dout_seg >= MinDoutSeg && glb_q.max_dout_seg <= MaxDoutSeg &&
+                   glb_q.max_dout_seg[2:0] == '0 && 32'(glb_q.tm_cq) < NumQueues);
+  tag_limit_held_a :
+  assert property (glb_q.enable |=> $stable(glb_q.tag_limit));
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
+    sq_range_a :
+    assert property (sq_cfg_q[q].size >= MinQueueSize && sq_cfg_q[q].size <= MaxQueueSize &&
+                     sq_cfg_q[q].weight != '0 && 32'(sq_cfg_q[q].cq_id) < NumQueues &&
+                     {1'b0, sq_tail_q[q]} < sq_cfg_q[q].size);
+    cq_range_a :
+    assert property (cq_cfg_q[q].size >= MinQueueSize && cq_cfg_q[q].size <= MaxQueueSize &&
+                     cq_cfg_q[q].coalesce_count != '0 && {1'b0, cq_head_q[q]} < cq_cfg_q[q].size);
+    sq_geometry_held_a :
+    assert property (sq_cfg_q[q].enable && $past(
+        sq_cfg_q[q].enable
+    ) |-> $stable(
+        sq_cfg_q[q].base
+    ) && $stable(
+        sq_cfg_q[q].size
+    ) && $stable(
+        sq_cfg_q[q].cq_id
+    ));
+    cq_geometry_held_a :
+    assert property (cq_cfg_q[q].enable && $past(
+        cq_cfg_q[q].enable
+    ) |-> $stable(
+        cq_cfg_q[q].base
+    ) && $stable(
+        cq_cfg_q[q].size
+    ));
+    head_pulse_enabled_a :
+    assert property (cq_head_wr_q[q] |-> cq_cfg_q[q].enable);
+    sq_tail_idle_a :
+    assert property (!sq_cfg_q[q].enable |=> sq_tail_q[q] == '0);
+  end
+`endif
+
+endmodule
