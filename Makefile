@@ -49,7 +49,7 @@ RUNNER := $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIME
 include tools/tools.mk
 
 .PHONY: ci lint lint-verilator lint-slang check-filelist filelist elab test test-build \
-  test-build-units run model check-tools clean
+  test-build-units run model synth check-tools clean
 
 ci: lint elab test
 
@@ -118,6 +118,10 @@ run: test-build
 
 $(BUILD)/.dir:
 	@mkdir -p $(BUILD) && touch $@
+
+# SYNTHESIS
+synth: check-filelist
+	$(call synth_run,mo_ufshc,$(RTL_FILELIST),$(SYNTH_UNITS))
 
 # MODELS
 model:

@@ -1,0 +1,34 @@
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
+
+# DESIGN
+# A unit can be laid out alone from its own netlist, for example DESIGN_NAME=mo_tm.
+export PLATFORM = asap7
+export DESIGN_NAME ?= mo_ufshc
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/$(DESIGN_NAME)/netlist.v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# MACROS
+# Every macro that the RAM wrappers can pick, so any configuration places.
+MACROS = fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_128x64 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+# The macros have one corner only, so both corners read the same macro models.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# The reset port gets its delays once placement has buffered the reset net.
+export PRE_CTS_TCL = $(SYN_DIR)/reset_delays.tcl
