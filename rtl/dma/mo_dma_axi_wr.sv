@@ -1,0 +1,378 @@
+// AXI write channels of the DMA: data bursts and completion entries, write ID table and B routing.
+module mo_dma_axi_wr
+  import mo_pkg::*;
+  import mo_dma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Data bursts, whole burst already buffered
+    input  logic     burst_valid_i,
+    output logic     burst_ready_o,
+    input  data_wr_t burst_i,
+    input  logic     beat_valid_i,
+    output logic     beat_ready_o,
+    input  wr_beat_t beat_i,
+
+    // Completion entries
+    input  logic        cpl_wr_valid_i,
+    output logic        cpl_wr_ready_o,
+    input  cpl_wr_req_t cpl_wr_i,
+    output logic        cpl_ack_valid_o,
+    output logic        cpl_ack_err_o,
+
+    // Data write acknowledged
+    output logic done_valid_o,
+    output tag_t done_tag_o,
+
+    // Data write errors
+    output logic     dead_valid_o,
+    output tag_t     dead_tag_o,
+    output logic     err_valid_o,
+    input  logic     err_ready_i,
+    output dma_err_t err_o,
+
+    // AXI
+    output axi_ax_t aw_o,
+    output logic    aw_valid_o,
+    input  logic    aw_ready_i,
+    output axi_w_t  w_o,
+    output logic    w_valid_o,
+    input  logic    w_ready_i,
+    input  axi_b_t  b_i,
+    input  logic    b_valid_i,
+    output logic    b_ready_o
+);
+
+  localparam int unsigned IdIdxWidth = $clog2(DataWriteIds);
+  localparam int unsigned OrderDepth = 4;
+
+  typedef struct packed {
+    logic      cpl;
+    beat_idx_t len;
+  } w_order_t;
+
+  // Occupancy is not needed, each queue's own ready throttles it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [1:0] cpl_count;
+  logic        [2:0] order_count;
+  logic        [2:0] cplw_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // COMPLETION QUEUE
+  logic              cpl_valid;
+  logic              cpl_pop;
+  cpl_wr_req_t       cpl_head;
+
+  mo_fifo #(
+      .data_t(cpl_wr_req_t),
+      .Depth (2)
+  ) u_cpl_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (cpl_wr_valid_i),
+      .in_ready_o (cpl_wr_ready_o),
+      .in_data_i  (cpl_wr_i),
+      .out_valid_o(cpl_valid),
+      .out_ready_i(cpl_pop),
+      .out_data_o (cpl_head),
+      .count_o    (cpl_count)
+  );
+
+  // WRITE ID TABLE
+  logic [DataWriteIds-1:0] id_busy_q;
+  logic [DataWriteIds-1:0] id_report_q;
+  logic [DataWriteIds-1:0] id_release_q;
+  tag_t                    id_tag_q     [DataWriteIds];
+  logic                    id_free_any;
+  logic [  IdIdxWidth-1:0] id_free_idx;
+
+  always_comb begin
+    id_free_any = 1'b0;
+    id_free_idx = '0;
+    for (int i = DataWriteIds - 1; i >= 0; i--) begin
+      if (!id_busy_q[i]) begin
+        id_free_any = 1'b1;
+        id_free_idx = IdIdxWidth'(i);
+      end
+    end
+  end
+
+  // AW ISSUE
+  logic                    aw_valid_q;
+  axi_ax_t                 aw_q;
+  logic                    aw_load;
+  logic                    order_ready;
+  logic                    order_push;
+  w_order_t                order_in;
+  logic                    cplw_ready;
+  logic                    take_cpl;
+  logic                    take_burst;
+
+  // Completion entries share one ID, so the total is capped separately.
+  logic     [AxiIdWidth:0] flight_q;
+  logic                    flight_room;
+
+  assign flight_room = 32'(flight_q) < NumAxiIds;
+  assign aw_load = !aw_valid_q || aw_ready_i;
+  assign take_cpl = aw_load && flight_room && cpl_valid && order_ready && cplw_ready;
+  assign take_burst    = aw_load && flight_room && !take_cpl && burst_valid_i && id_free_any
+                       && order_ready;
+  assign cpl_pop = take_cpl;
+  assign burst_ready_o = take_burst;
+  assign order_push = take_cpl || take_burst;
+  assign order_in.cpl = take_cpl;
+  assign order_in.len = take_cpl ? '0 : burst_i.len;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_q <= order_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      aw_q.size  <= AxiSize16;
+      aw_q.burst <= AxiBurstIncr;
+      aw_q.lock  <= 1'b0;
+      aw_q.cache <= 4'b0011;
+      aw_q.prot  <= 3'b000;
+      aw_q.qos   <= 4'h0;
+      if (take_cpl) begin
+        aw_q.id   <= CplWriteId;
+        aw_q.addr <= {cpl_head.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
+        aw_q.len  <= 8'd0;
+      end else begin
+        aw_q.id   <= id_free_idx;
+        aw_q.addr <= {burst_i.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
+        aw_q.len  <= 8'(burst_i.len);
+      end
+    end
+  end
+
+  assign aw_o       = aw_q;
+  assign aw_valid_o = aw_valid_q;
+
+  // W ORDER
+  logic                        order_valid;
+  logic                        order_pop;
+  w_order_t                    order_head;
+  logic                        cplw_valid;
+  logic                        cplw_pop;
+  logic     [AxiDataWidth-1:0] cplw_data;
+
+  mo_fifo #(
+      .data_t(w_order_t),
+      .Depth (OrderDepth)
+  ) u_order_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (order_push),
+      .in_ready_o (order_ready),
+      .in_data_i  (order_in),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    (order_count)
+  );
+
+  mo_fifo #(
+      .data_t(logic [AxiDataWidth-1:0]),
+      .Depth (OrderDepth)
+  ) u_cplw_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (take_cpl),
+      .in_ready_o (cplw_ready),
+      .in_data_i  (cpl_head.data),
+      .out_valid_o(cplw_valid),
+      .out_ready_i(cplw_pop),
+      .out_data_o (cplw_data),
+      .count_o    (cplw_count)
+  );
+
+  // W BEATS
+  beat_idx_t w_count_q;
+  logic      w_in_valid;
+  logic      w_in_ready;
+  axi_w_t    w_in;
+  logic      w_fire;
+  logic      w_last;
+
+  assign w_last       = order_head.cpl || (w_count_q == order_head.len);
+  assign w_in_valid   = order_valid && (order_head.cpl ? cplw_valid : beat_valid_i);
+  assign w_fire       = w_in_valid && w_in_ready;
+  assign order_pop    = w_fire && w_last;
+  assign cplw_pop     = w_fire && order_head.cpl;
+  assign beat_ready_o = order_valid && !order_head.cpl && w_in_ready;
+
+  always_comb begin
+    w_in.last = w_last;
+    if (order_head.cpl) begin
+      w_in.data = cplw_data;
+      w_in.strb = '1;
+    end else begin
+      w_in.data = beat_i.data;
+      w_in.strb = beat_i.strb;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_count_q <= '0;
+    end else if (w_fire) begin
+      w_count_q <= w_last ? '0 : w_count_q + 1'b1;
+    end
+  end
+
+  mo_skid #(
+      .data_t(axi_w_t)
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_in_valid),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (w_in),
+      .out_valid_o(w_valid_o),
+      .out_ready_i(w_ready_i),
+      .out_data_o (w_o)
+  );
+
+  // B ROUTING
+  logic                  ready_q;
+  logic                  b_fire;
+  logic                  b_cpl;
+  logic                  b_err;
+  logic [IdIdxWidth-1:0] b_idx;
+  logic                  cpl_ack_q;
+  logic                  cpl_err_q;
+
+  // Ready stays low only while reset is asserted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign b_ready_o = ready_q;
+  assign b_fire    = b_valid_i && ready_q;
+  assign b_cpl     = b_i.id == CplWriteId;
+  assign b_err     = b_i.resp[1];
+  assign b_idx     = IdIdxWidth'(b_i.id);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + (AxiIdWidth + 1)'(order_push) - (AxiIdWidth + 1)'(b_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_ack_q <= 1'b0;
+      cpl_err_q <= 1'b0;
+    end else begin
+      cpl_ack_q <= b_fire && b_cpl;
+      cpl_err_q <= b_fire && b_cpl && b_err;
+    end
+  end
+
+  assign cpl_ack_valid_o = cpl_ack_q;
+  assign cpl_ack_err_o   = cpl_err_q;
+
+  // ERROR REPORT
+  // A failed write keeps its ID until the error is taken and acknowledges a
+  // cycle later, so the tag error reaches recovery before busy falls.
+  logic                  report_any;
+  logic [IdIdxWidth-1:0] report_idx;
+  logic                  report_fire;
+  logic                  release_any;
+  logic [IdIdxWidth-1:0] release_idx;
+  logic                  b_ok_data;
+
+  always_comb begin
+    report_any  = 1'b0;
+    report_idx  = '0;
+    release_any = 1'b0;
+    release_idx = '0;
+    for (int i = DataWriteIds - 1; i >= 0; i--) begin
+      if (id_report_q[i]) begin
+        report_any = 1'b1;
+        report_idx = IdIdxWidth'(i);
+      end
+      if (id_release_q[i]) begin
+        release_any = 1'b1;
+        release_idx = IdIdxWidth'(i);
+      end
+    end
+  end
+
+  assign err_valid_o  = report_any;
+  assign err_o.tag    = id_tag_q[report_idx];
+  assign err_o.code   = ErrAxiData;
+  assign err_o.info   = 16'(report_idx);
+  assign report_fire  = report_any && err_ready_i;
+  assign dead_valid_o = b_fire && !b_cpl && b_err;
+  assign dead_tag_o   = id_tag_q[b_idx];
+
+  assign b_ok_data    = b_fire && !b_cpl && !b_err;
+  assign done_valid_o = b_ok_data || release_any;
+  assign done_tag_o   = b_ok_data ? id_tag_q[b_idx] : id_tag_q[release_idx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_busy_q    <= '0;
+      id_report_q  <= '0;
+      id_release_q <= '0;
+      for (int i = 0; i < DataWriteIds; i++) begin
+        id_tag_q[i] <= '0;
+      end
+    end else begin
+      if (take_burst) begin
+        id_busy_q[id_free_idx] <= 1'b1;
+        id_tag_q[id_free_idx]  <= burst_i.tag;
+      end
+      if (b_ok_data) begin
+        id_busy_q[b_idx] <= 1'b0;
+      end
+      if (b_fire && !b_cpl && b_err) begin
+        id_report_q[b_idx] <= 1'b1;
+      end
+      if (report_fire) begin
+        id_report_q[report_idx]  <= 1'b0;
+        id_release_q[report_idx] <= 1'b1;
+      end
+      // A clean acknowledgement takes the done port, so a release waits then.
+      if (release_any && !b_ok_data) begin
+        id_release_q[release_idx] <= 1'b0;
+        id_busy_q[release_idx]    <= 1'b0;
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); flight_range_a :
+  assert property (32'(flight_q) <= NumAxiIds);
+  aw_stable_a :
+  assert property (aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(aw_o));
+  b_known_a :
+  assert property (b_fire && !b_cpl |-> id_busy_q[b_idx] && !id_report_q[b_idx]
+                   && !id_release_q[b_idx]);
+  aw_no_4k_a :
+  assert property (aw_valid_o |-> (32'(aw_o.addr[11:0]) + 16 * (32'(aw_o.len) + 1)) <= 4096);
+  burst_stable_a :
+  assert property (burst_valid_i && !burst_ready_o |=> burst_valid_i && $stable(burst_i));
+`endif
+
+endmodule

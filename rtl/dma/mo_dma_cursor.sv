@@ -1,0 +1,398 @@
+// Per-tag list cursor that cuts a transfer into chunks inside one entry and one 256-byte line.
+module mo_dma_cursor
+  import mo_pkg::*;
+  import mo_dma_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg,
+    parameter bit RespBuf = 1'b0,  // also serves response buffer writes
+    localparam int unsigned NumTags = Cfg.NumTags,
+    localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1,
+    localparam int unsigned CacheAddrWidth = TagIdxWidth + SlotIdxWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation, already fired at the top level
+    input logic   alloc_valid_i,
+    // Only the list and response buffer fields are kept here.
+    // verilator lint_off UNUSEDSIGNAL
+    input alloc_t alloc_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Requests
+    input  logic        req_valid_i,
+    output logic        req_ready_o,
+    input  cursor_req_t req_i,
+
+    // List cache
+    input  logic   [       NumTags-1:0][CacheGroups-1:0] group_valid_i,
+    output logic                                         ent_req_o,
+    input  logic                                         ent_gnt_i,
+    output logic   [CacheAddrWidth-1:0]                  ent_addr_o,
+    input  entry_t                                       ent_data_i,
+    output logic                                         rel_valid_o,
+    input  logic                                         rel_ready_i,
+    output tag_t                                         rel_tag_o,
+    output logic                                         rel_group_o,
+
+    // Tag errors
+    input  logic     [NumTags-1:0] dead_i,
+    output logic                   dead_valid_o,
+    output tag_t                   dead_tag_o,
+    output logic                   err_valid_o,
+    input  logic                   err_ready_i,
+    output dma_err_t               err_o,
+
+    // Chunks
+    output logic   chunk_valid_o,
+    input  logic   chunk_ready_i,
+    output chunk_t chunk_o,
+
+    // Busy events
+    output logic made_valid_o,
+    output tag_t made_tag_o,
+    output logic done_valid_o,
+    output tag_t done_tag_o
+);
+
+  localparam int unsigned RespWidth = RespBuf ? (AddrWidth + 16) : 1;
+
+  typedef struct packed {
+    list_idx_t list_end;  // one past the last entry
+    logic [1:0] list_start;  // first entry inside the first 64-byte line
+    logic [RespWidth-1:0] resp;
+  } static_t;
+
+  typedef struct packed {
+    list_idx_t index;
+    addr_t     addr;
+    len_t      left;
+  } cursor_t;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoad,
+    StRun,
+    StUpdate,
+    StEntry,
+    StRelease,
+    StError,
+    StWrite
+  } state_e;
+
+  // STATIC FIELDS
+  static_t static_wdata;
+  // The response field is a placeholder bit when there is no response buffer.
+  // verilator lint_off UNUSEDSIGNAL
+  static_t static_rdata;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign static_wdata.list_end   = list_idx_t'(alloc_i.list_addr[5:4]) + list_idx_t'(alloc_i.list_count);
+  assign static_wdata.list_start = alloc_i.list_addr[5:4];
+  // RESPONSE BUFFER FIELDS
+  addr_t        resp_addr;
+  logic  [15:0] resp_len;
+
+  if (RespBuf) begin : gen_resp_field
+    assign static_wdata.resp = {alloc_i.resp_len, alloc_i.resp_addr};
+    assign resp_addr = static_rdata.resp[AddrWidth-1:0];
+    assign resp_len = static_rdata.resp[RespWidth-1:AddrWidth];
+  end else begin : gen_no_resp_field
+    assign static_wdata.resp = '0;
+    assign resp_addr = '0;
+    assign resp_len = '0;
+  end
+
+  mo_ram_2p #(
+      .Width($bits(static_t)),
+      .Depth(NumTags)
+  ) u_static_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (req_valid_i && req_ready_o),
+      .rd_addr_i(TagIdxWidth'(req_i.tag)),
+      .rd_data_o(static_rdata),
+      .wr_req_i (alloc_valid_i),
+      .wr_addr_i(TagIdxWidth'(alloc_i.tag)),
+      .wr_data_i(static_wdata)
+  );
+
+  // CURSOR TABLE
+  state_e                    state_q;
+  cursor_t                   cursor_rdata;
+  cursor_t                   cursor_wdata;
+  logic                      cursor_wr;
+  logic        [NumTags-1:0] fresh_q;
+  cursor_req_t               req_q;
+  logic                      fresh_hit_q;
+
+  mo_ram_2p #(
+      .Width($bits(cursor_t)),
+      .Depth(NumTags)
+  ) u_cursor_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (req_valid_i && req_ready_o),
+      .rd_addr_i(TagIdxWidth'(req_i.tag)),
+      .rd_data_o(cursor_rdata),
+      .wr_req_i (cursor_wr),
+      .wr_addr_i(TagIdxWidth'(req_q.tag)),
+      .wr_data_i(cursor_wdata)
+  );
+
+  // A freshly allocated tag starts at its first entry whatever the table holds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '1;
+    end else begin
+      if (cursor_wr) begin
+        fresh_q[TagIdxWidth'(req_q.tag)] <= 1'b0;
+      end
+      if (alloc_valid_i) begin
+        fresh_q[TagIdxWidth'(alloc_i.tag)] <= 1'b1;
+      end
+    end
+  end
+
+  // WORKING CURSOR
+  list_idx_t        index_q;
+  list_idx_t        end_q;
+  addr_t            addr_q;
+  len_t             left_q;  // bytes left in the current entry
+  len_t             req_left_q;  // bytes left in the request
+  logic             silent_q;  // bytes past the response buffer are dropped without error
+  logic             first_q;
+  chunk_len_t       len_q;
+  logic             carry_q;
+  logic             drop_q;
+  logic             entry_err_q;
+
+  logic             tag_dead;
+  logic             past_end;
+  logic             group_ready;
+  logic       [8:0] line_room;
+  chunk_len_t       entry_cap;
+  chunk_len_t       req_cap;
+  chunk_len_t       chunk_len;
+  chunk_len_t       drop_len;
+  logic             run_drop;
+  logic             run_chunk;
+  logic             out_free;
+  logic       [8:0] low_sum;
+
+  assign tag_dead    = dead_i[TagIdxWidth'(req_q.tag)];
+  assign past_end    = (left_q == '0) && (index_q >= end_q);
+  assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
+
+  // Chunk length is the least of line room, entry left and request left, all
+  // capped at 256 so the compares stay nine bits wide.
+  assign line_room = 9'd256 - {1'b0, addr_q[7:0]};
+  assign entry_cap = (left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, left_q[7:0]};
+  assign req_cap   = (req_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, req_left_q[7:0]};
+  assign drop_len  = req_cap;
+
+  always_comb begin
+    chunk_len = line_room;
+    if (entry_cap < chunk_len) begin
+      chunk_len = entry_cap;
+    end
+    if (req_cap < chunk_len) begin
+      chunk_len = req_cap;
+    end
+  end
+
+  assign low_sum = {1'b0, addr_q[7:0]} + chunk_len;
+
+  // CHUNK OUTPUT
+  logic   chunk_valid_q;
+  chunk_t chunk_q;
+
+  assign out_free = !chunk_valid_q || chunk_ready_i;
+  assign run_drop  = (state_q == StRun) && (req_left_q != '0) && out_free
+                   && (tag_dead || (past_end && (silent_q || entry_err_q)));
+  assign run_chunk = (state_q == StRun) && (req_left_q != '0) && out_free
+                   && !tag_dead && (left_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q <= 1'b0;
+    end else if (out_free) begin
+      chunk_valid_q <= run_drop || run_chunk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (run_drop || run_chunk) begin
+      chunk_q.tag   <= req_q.tag;
+      chunk_q.addr  <= addr_q;
+      chunk_q.len   <= run_drop ? drop_len : chunk_len;
+      chunk_q.drop  <= run_drop;
+      chunk_q.first <= first_q;
+      chunk_q.last  <= req_left_q == LenWidth'(run_drop ? drop_len : chunk_len);
+    end
+  end
+
+  assign chunk_valid_o = chunk_valid_q;
+  assign chunk_o       = chunk_q;
+  assign made_valid_o  = run_chunk;
+  assign made_tag_o    = req_q.tag;
+
+  // SEQUENCER
+  logic entry_fire;
+  logic entry_zero;
+  logic last_of_group;
+
+  assign req_ready_o = state_q == StIdle;
+  assign ent_req_o     = (state_q == StRun) && (req_left_q != '0) && !tag_dead
+                       && (left_q == '0) && !past_end && group_ready;
+  assign ent_addr_o = {TagIdxWidth'(req_q.tag), index_q[SlotIdxWidth-1:0]};
+  assign entry_fire = ent_req_o && ent_gnt_i;
+  assign entry_zero = ent_data_i.len == '0;
+  assign last_of_group = index_q[1:0] == 2'd3;
+
+  assign rel_valid_o = state_q == StRelease;
+  assign rel_tag_o = req_q.tag;
+  // The index has already moved past the group's last entry.
+  assign rel_group_o = !index_q[2];
+
+  assign err_valid_o = state_q == StError;
+  assign err_o.tag = req_q.tag;
+  assign err_o.code = ErrListEntry;
+  assign err_o.info = 16'(index_q);
+
+  // The error is raised once per request, and the dead flag keeps later ones quiet.
+  assign dead_valid_o = (state_q == StError) && err_ready_i;
+  assign dead_tag_o = req_q.tag;
+
+  assign cursor_wr = (state_q == StWrite) && !req_q.resp;
+  assign cursor_wdata.index = index_q;
+  assign cursor_wdata.addr = addr_q;
+  assign cursor_wdata.left = left_q;
+  assign done_valid_o = state_q == StWrite;
+  assign done_tag_o = req_q.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      req_q       <= '0;
+      fresh_hit_q <= 1'b0;
+      index_q     <= '0;
+      end_q       <= '0;
+      addr_q      <= '0;
+      left_q      <= '0;
+      req_left_q  <= '0;
+      silent_q    <= 1'b0;
+      first_q     <= 1'b0;
+      len_q       <= '0;
+      carry_q     <= 1'b0;
+      drop_q      <= 1'b0;
+      entry_err_q <= 1'b0;
+    end else begin
+      case (state_q)
+        StIdle: begin
+          if (req_valid_i) begin
+            req_q       <= req_i;
+            fresh_hit_q <= fresh_q[TagIdxWidth'(req_i.tag)];
+            state_q     <= StLoad;
+          end
+        end
+        StLoad: begin
+          req_left_q  <= req_q.length;
+          first_q     <= 1'b1;
+          entry_err_q <= 1'b0;
+          if (RespBuf && req_q.resp) begin
+            addr_q   <= resp_addr;
+            left_q   <= LenWidth'(resp_len);
+            index_q  <= '0;
+            end_q    <= '0;
+            silent_q <= 1'b1;
+          end else if (fresh_hit_q) begin
+            addr_q   <= '0;
+            left_q   <= '0;
+            index_q  <= list_idx_t'(static_rdata.list_start);
+            end_q    <= static_rdata.list_end;
+            silent_q <= 1'b0;
+          end else begin
+            addr_q   <= cursor_rdata.addr;
+            left_q   <= cursor_rdata.left;
+            index_q  <= cursor_rdata.index;
+            end_q    <= static_rdata.list_end;
+            silent_q <= 1'b0;
+          end
+          state_q <= StRun;
+        end
+        StRun: begin
+          if (req_left_q == '0) begin
+            state_q <= StWrite;
+          end else if (!tag_dead && past_end && !silent_q && !entry_err_q) begin
+            state_q <= StError;
+          end else if (run_drop || run_chunk) begin
+            len_q   <= run_drop ? drop_len : chunk_len;
+            drop_q  <= run_drop;
+            carry_q <= low_sum[8];
+            if (run_chunk) begin
+              addr_q[7:0] <= low_sum[7:0];
+            end
+            first_q <= 1'b0;
+            state_q <= StUpdate;
+          end else if (entry_fire) begin
+            state_q <= StEntry;
+          end
+        end
+        StUpdate: begin
+          req_left_q <= req_left_q - LenWidth'(len_q);
+          if (!drop_q) begin
+            left_q <= left_q - LenWidth'(len_q);
+            addr_q[AddrWidth-1:8] <= addr_q[AddrWidth-1:8] + (AddrWidth - 8)'(carry_q);
+          end
+          state_q <= StRun;
+        end
+        StEntry: begin
+          addr_q  <= ent_data_i.addr;
+          left_q  <= ent_data_i.len;
+          index_q <= index_q + 1'b1;
+          if (entry_zero) begin
+            state_q <= StError;
+          end else if (last_of_group) begin
+            state_q <= StRelease;
+          end else begin
+            state_q <= StRun;
+          end
+        end
+        StRelease: begin
+          if (rel_ready_i) begin
+            state_q <= StRun;
+          end
+        end
+        StError: begin
+          if (err_ready_i) begin
+            entry_err_q <= 1'b1;
+            state_q     <= StRun;
+          end
+        end
+        StWrite: begin
+          state_q <= StIdle;
+        end
+        default: begin
+          state_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); chunk_stable_a :
+  assert property (chunk_valid_o && !chunk_ready_i |=> chunk_valid_o && $stable(chunk_o));
+  chunk_nonzero_a :
+  assert property (chunk_valid_o |-> chunk_o.len != '0 && chunk_o.len <= 9'd256);
+  chunk_in_line_a :
+  assert property (chunk_valid_o && !chunk_o.drop
+                   |-> 32'(chunk_o.addr[7:0]) + 32'(chunk_o.len) <= 256);
+  rel_stable_a :
+  assert property (rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_tag_o));
+  no_chunk_and_entry_a :
+  assert property (!(entry_fire && (run_drop || run_chunk)));
+`endif
+
+endmodule

@@ -1,0 +1,317 @@
+// Data In write path: byte realigner, write buffer and burst hand-off.
+module mo_dma_din
+  import mo_pkg::*;
+  import mo_dma_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Receive parser
+    input  logic       din_hdr_valid_i,
+    output logic       din_hdr_ready_o,
+    input  din_hdr_t   din_hdr_i,
+    input  logic       din_beat_valid_i,
+    output logic       din_beat_ready_o,
+    // Byte validity comes from the header length, so keep is not read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  link_beat_t din_beat_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Cursor
+    output logic        creq_valid_o,
+    input  logic        creq_ready_i,
+    output cursor_req_t creq_o,
+    input  logic        chunk_valid_i,
+    output logic        chunk_ready_o,
+    input  chunk_t      chunk_i,
+
+    // Write channels
+    output logic     burst_valid_o,
+    input  logic     burst_ready_i,
+    output data_wr_t burst_o,
+    output logic     beat_valid_o,
+    input  logic     beat_ready_i,
+    output wr_beat_t beat_o
+);
+
+  localparam int unsigned BufRows = Cfg.DinBufBytes / AxiStrbWidth;
+  localparam int unsigned BufPtrWidth = $clog2(BufRows);
+  localparam int unsigned BufCountWidth = $clog2(BufRows + 1);
+  localparam int unsigned HoldBytes = 32;
+  localparam int unsigned HoldCountWidth = $clog2(HoldBytes + 1);
+  localparam int unsigned BeatBytes = LinkDataWidth / 8;
+  localparam len_t BeatLen = BeatBytes;
+  localparam int unsigned WFifoDepth = 4;
+  localparam int unsigned WCountWidth = $clog2(WFifoDepth + 1);
+
+  // Occupancy is not needed, each queue's own ready throttles it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [1:0] creq_count;
+  logic        [2:0] len_count;
+  logic        [3:0] burst_count;
+  logic              w_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // HEADER SPLIT
+  logic              creq_in_ready;
+  logic              len_in_ready;
+  logic              hdr_fire;
+  cursor_req_t       creq_in;
+  logic              len_valid;
+  logic              len_pop;
+  len_t              len_head;
+
+  assign din_hdr_ready_o = creq_in_ready && len_in_ready;
+  assign hdr_fire        = din_hdr_valid_i && din_hdr_ready_o;
+  assign creq_in.tag     = din_hdr_i.tag;
+  assign creq_in.length  = din_hdr_i.length;
+  assign creq_in.resp    = din_hdr_i.kind == DinRespBuf;
+
+  mo_fifo #(
+      .data_t(cursor_req_t),
+      .Depth (2)
+  ) u_creq_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (hdr_fire),
+      .in_ready_o (creq_in_ready),
+      .in_data_i  (creq_in),
+      .out_valid_o(creq_valid_o),
+      .out_ready_i(creq_ready_i),
+      .out_data_o (creq_o),
+      .count_o    (creq_count)
+  );
+
+  mo_fifo #(
+      .data_t(len_t),
+      .Depth (4)
+  ) u_len_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (hdr_fire),
+      .in_ready_o (len_in_ready),
+      .in_data_i  (din_hdr_i.length),
+      .out_valid_o(len_valid),
+      .out_ready_i(len_pop),
+      .out_data_o (len_head),
+      .count_o    (len_count)
+  );
+
+  // BEAT INTAKE
+  logic                      in_active_q;
+  len_t                      in_left_q;
+  logic [               3:0] beat_bytes;
+  logic                      beat_fire;
+  logic                      packet_end;
+  logic [HoldCountWidth-1:0] hold_count_q;
+
+  assign beat_bytes       = (in_left_q[LenWidth-1:3] != '0) ? 4'(BeatBytes) : 4'(in_left_q[2:0]);
+  assign din_beat_ready_o = in_active_q && (32'(hold_count_q) <= HoldBytes - BeatBytes);
+  assign beat_fire        = din_beat_valid_i && din_beat_ready_o;
+  assign packet_end       = beat_fire && (in_left_q <= BeatLen);
+  assign len_pop          = (!in_active_q || packet_end) && len_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_active_q <= 1'b0;
+      in_left_q   <= '0;
+    end else if (len_pop) begin
+      in_active_q <= len_head != '0;
+      in_left_q   <= len_head;
+    end else if (packet_end) begin
+      in_active_q <= 1'b0;
+      in_left_q   <= '0;
+    end else if (beat_fire) begin
+      in_left_q <= in_left_q - BeatLen;
+    end
+  end
+
+  // CURRENT CHUNK
+  logic                           ck_valid_q;
+  // Request boundaries do not matter here, packets end on chunk ends.
+  // verilator lint_off UNUSEDSIGNAL
+  chunk_t                         ck_q;
+  // verilator lint_on UNUSEDSIGNAL
+  chunk_len_t                     ck_left_q;
+  beat_idx_t                      ck_rows_q;
+  logic                           ck_first_row_q;
+
+  // ROW BUILD
+  logic       [  HoldBytes*8-1:0] hold_q;
+  logic       [    LaneWidth-1:0] lane;
+  logic       [      LaneWidth:0] room;
+  logic       [      LaneWidth:0] row_bytes;
+  logic                           row_fire;
+  logic                           chunk_end;
+  logic                           row_write;
+  logic       [BufCountWidth-1:0] rows_free_q;
+  logic                           burst_in_ready;
+  logic       [ AxiDataWidth-1:0] row_data;
+  logic       [ AxiStrbWidth-1:0] row_strb;
+
+  assign lane = (ck_first_row_q && !ck_q.drop) ? ck_q.addr[LaneWidth-1:0] : '0;
+  assign room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, lane};
+  assign row_bytes = ({4'b0, room} < ck_left_q) ? room : (LaneWidth + 1)'(ck_left_q);
+
+  // Dropped rows only drain the realigner, so they never wait for buffer space.
+  assign row_fire  = ck_valid_q && (hold_count_q >= HoldCountWidth'(row_bytes))
+                   && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
+  assign chunk_end = row_fire && (ck_left_q == chunk_len_t'(row_bytes));
+  assign row_write = row_fire && !ck_q.drop;
+  assign chunk_ready_o = !ck_valid_q || chunk_end;
+
+  assign row_data = hold_q[AxiDataWidth-1:0] << {lane, 3'b000};
+  assign row_strb = AxiStrbWidth'(((17'd1 << row_bytes) - 17'd1) << lane);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ck_valid_q     <= 1'b0;
+      ck_q           <= '0;
+      ck_left_q      <= '0;
+      ck_rows_q      <= '0;
+      ck_first_row_q <= 1'b0;
+    end else if (chunk_ready_o) begin
+      ck_valid_q     <= chunk_valid_i;
+      ck_q           <= chunk_i;
+      ck_left_q      <= chunk_i.len;
+      ck_rows_q      <= '0;
+      ck_first_row_q <= 1'b1;
+    end else if (row_fire) begin
+      ck_left_q      <= ck_left_q - chunk_len_t'(row_bytes);
+      ck_rows_q      <= ck_rows_q + 1'b1;
+      ck_first_row_q <= 1'b0;
+    end
+  end
+
+  // HOLD REGISTER
+  logic [HoldCountWidth-1:0] take;
+  logic [HoldCountWidth-1:0] count_mid;
+  logic [HoldBytes*8-1:0]    beat_bits;
+  logic [BeatBytes*8-1:0]    beat_mask;
+
+  assign take      = row_fire ? HoldCountWidth'(row_bytes) : '0;
+  assign count_mid = hold_count_q - take;
+  assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
+  assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
+
+  // Bytes above the count are kept at zero, so the new beat can be ORed in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= '0;
+      hold_count_q <= '0;
+    end else if (row_fire || beat_fire) begin
+      hold_q       <= (hold_q >> {take, 3'b000}) | (beat_bits << {count_mid, 3'b000});
+      hold_count_q <= count_mid + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
+    end
+  end
+
+  // WRITE BUFFER
+  logic     [  BufPtrWidth-1:0] wr_ptr_q;
+  logic     [  BufPtrWidth-1:0] rd_ptr_q;
+  logic     [BufCountWidth-1:0] rows_avail_q;
+  logic                         rd_issue;
+  logic                         rd_pending_q;
+  wr_beat_t                     buf_wdata;
+  wr_beat_t                     buf_rdata;
+  logic     [  WCountWidth-1:0] w_count;
+
+  assign buf_wdata.data = row_data;
+  assign buf_wdata.strb = row_strb;
+
+  mo_ram_2p #(
+      .Width($bits(wr_beat_t)),
+      .Depth(BufRows)
+  ) u_buf_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (rd_issue),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(buf_rdata),
+      .wr_req_i (row_write),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(buf_wdata)
+  );
+
+  assign rd_issue = (rows_avail_q != '0) && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      rows_free_q  <= BufCountWidth'(BufRows);
+      rows_avail_q <= '0;
+      rd_pending_q <= 1'b0;
+    end else begin
+      rd_pending_q <= rd_issue;
+      if (row_write) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (rd_issue) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+      rows_free_q  <= rows_free_q - BufCountWidth'(row_write) + BufCountWidth'(rd_issue);
+      rows_avail_q <= rows_avail_q + BufCountWidth'(row_write) - BufCountWidth'(rd_issue);
+    end
+  end
+
+  mo_fifo #(
+      .data_t(wr_beat_t),
+      .Depth (WFifoDepth)
+  ) u_w_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_pending_q),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (buf_rdata),
+      .out_valid_o(beat_valid_o),
+      .out_ready_i(beat_ready_i),
+      .out_data_o (beat_o),
+      .count_o    (w_count)
+  );
+
+  // BURST HAND-OFF
+  data_wr_t burst_in;
+
+  assign burst_in.tag  = ck_q.tag;
+  assign burst_in.addr = ck_q.addr;
+  assign burst_in.len  = ck_rows_q;
+
+  mo_fifo #(
+      .data_t(data_wr_t),
+      .Depth (8)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (chunk_end && !ck_q.drop),
+      .in_ready_o (burst_in_ready),
+      .in_data_i  (burst_in),
+      .out_valid_o(burst_valid_o),
+      .out_ready_i(burst_ready_i),
+      .out_data_o (burst_o),
+      .count_o    (burst_count)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); hold_range_a :
+  assert property (32'(hold_count_q) <= HoldBytes);
+  beat_last_a :
+  assert property (beat_fire |-> din_beat_i.last == (in_left_q <= BeatLen));
+  rows_range_a :
+  assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
+  w_fifo_room_a :
+  assert property (rd_pending_q |-> w_in_ready);
+  burst_rows_a :
+  assert property (row_write |-> 32'(ck_rows_q) < BurstBeats);
+  hdr_stable_a :
+  assert property (din_hdr_valid_i && !din_hdr_ready_o |=> din_hdr_valid_i && $stable(din_hdr_i));
+`endif
+
+endmodule

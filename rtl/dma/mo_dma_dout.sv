@@ -1,0 +1,374 @@
+// Data Out read path: read buffer reservation, reorder by row and byte packing.
+module mo_dma_dout
+  import mo_pkg::*;
+  import mo_dma_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg,
+    localparam int unsigned NumTags = Cfg.NumTags,
+    localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // RTT engine
+    input  logic          dout_rd_valid_i,
+    output logic          dout_rd_ready_o,
+    input  dout_rd_req_t  dout_rd_i,
+    output logic          dout_data_valid_o,
+    output dout_rd_data_t dout_data_o,
+
+    // Cursor
+    output logic        creq_valid_o,
+    input  logic        creq_ready_i,
+    output cursor_req_t creq_o,
+    input  logic        chunk_valid_i,
+    output logic        chunk_ready_o,
+    input  chunk_t      chunk_i,
+
+    // Read channel
+    output logic       data_req_valid_o,
+    input  logic       data_req_ready_i,
+    output data_rd_t   data_req_o,
+    input  logic       data_beat_valid_i,
+    input  data_beat_t data_beat_i,
+
+    // Tag errors
+    input  logic     [NumTags-1:0] dead_i,
+    output logic                   dead_valid_o,
+    output tag_t                   dead_tag_o,
+    output logic                   err_valid_o,
+    input  logic                   err_ready_i,
+    output dma_err_t               err_o
+);
+
+  localparam int unsigned ReadCountWidth = ReadRowWidth + 1;
+  localparam int unsigned HoldBytes = 32;
+  localparam int unsigned HoldCountWidth = $clog2(HoldBytes + 1);
+  localparam int unsigned RowCountWidth = BeatIdxWidth + 1;
+
+  typedef struct packed {
+    tag_t                 tag;
+    read_row_t            base;
+    logic [LaneWidth-1:0] lane;
+    chunk_len_t           len;
+    logic                 drop;
+    logic                 first;
+    logic                 last;
+  } plan_t;
+
+  // Occupancy is not needed, each queue's own ready throttles it.
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [2:0] req_count;
+  logic         [3:0] plan_count;
+  // Offsets of one tag are contiguous, so the cursor position stands for the offset.
+  dout_rd_req_t       req_head;
+  dout_rd_req_t       req_pick;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // REQUEST QUEUE
+  // A request skips the queue when it is empty, which takes a cycle off the
+  // way to the first read of a new grant.
+  logic               queue_valid;
+  logic               bypass;
+
+  assign bypass = !queue_valid;
+
+  mo_fifo #(
+      .data_t(dout_rd_req_t),
+      .Depth (4)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dout_rd_valid_i && !(bypass && creq_ready_i)),
+      .in_ready_o (dout_rd_ready_o),
+      .in_data_i  (dout_rd_i),
+      .out_valid_o(queue_valid),
+      .out_ready_i(creq_ready_i),
+      .out_data_o (req_head),
+      .count_o    (req_count)
+  );
+
+  assign creq_valid_o  = queue_valid || (dout_rd_valid_i && dout_rd_ready_o);
+  assign req_pick      = queue_valid ? req_head : dout_rd_i;
+  assign creq_o.tag    = req_pick.tag;
+  assign creq_o.length = req_pick.length;
+  assign creq_o.resp   = 1'b0;
+
+  // RESERVATION
+  logic      [ RowCountWidth-1:0] chunk_rows;
+  logic      [ReadCountWidth-1:0] free_rows_q;
+  read_row_t                      alloc_row_q;
+  logic                           plan_ready;
+  logic                           plan_push;
+  plan_t                          plan_in;
+  logic                           rows_back;
+
+  assign chunk_rows = RowCountWidth'((10'(chunk_i.addr[LaneWidth-1:0]) + 10'(chunk_i.len)
+                                     + 10'(AxiStrbWidth - 1)) >> LaneWidth);
+
+  // Read data always has a row waiting, so R is never held.
+  assign data_req_valid_o = chunk_valid_i && !chunk_i.drop && plan_ready
+                          && (free_rows_q >= ReadCountWidth'(chunk_rows));
+  assign data_req_o.addr = chunk_i.addr;
+  assign data_req_o.len = beat_idx_t'(chunk_rows - 1'b1);
+  assign data_req_o.base = alloc_row_q;
+  assign data_req_o.first = chunk_i.first;
+
+  assign chunk_ready_o = chunk_i.drop ? plan_ready : data_req_ready_i;
+  assign plan_push = chunk_valid_i && chunk_ready_o;
+
+  assign plan_in.tag = chunk_i.tag;
+  assign plan_in.base = alloc_row_q;
+  assign plan_in.lane = chunk_i.drop ? '0 : chunk_i.addr[LaneWidth-1:0];
+  assign plan_in.len = chunk_i.len;
+  assign plan_in.drop = chunk_i.drop;
+  assign plan_in.first = chunk_i.first;
+  assign plan_in.last = chunk_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_rows_q <= ReadCountWidth'(ReadBufRows);
+      alloc_row_q <= '0;
+    end else begin
+      if (data_req_valid_o && data_req_ready_i) begin
+        alloc_row_q <= alloc_row_q + read_row_t'(chunk_rows);
+      end
+      free_rows_q <= free_rows_q
+                   - ((data_req_valid_o && data_req_ready_i) ? ReadCountWidth'(chunk_rows) : '0)
+                   + ReadCountWidth'(rows_back);
+    end
+  end
+
+  logic  plan_valid;
+  logic  plan_pop;
+  plan_t plan_head;
+
+  mo_fifo #(
+      .data_t(plan_t),
+      .Depth (8)
+  ) u_plan_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (plan_push),
+      .in_ready_o (plan_ready),
+      .in_data_i  (plan_in),
+      .out_valid_o(plan_valid),
+      .out_ready_i(plan_pop),
+      .out_data_o (plan_head),
+      .count_o    (plan_count)
+  );
+
+  // ROW FLAGS
+  logic      [ ReadBufRows-1:0] row_valid_q;
+  logic      [ ReadBufRows-1:0] row_err_q;
+
+  // READ BUFFER
+  logic                         rd_req;
+  read_row_t                    rd_row;
+  logic      [AxiDataWidth-1:0] rd_data;
+
+  mo_ram_2p #(
+      .Width(AxiDataWidth),
+      .Depth(ReadBufRows)
+  ) u_buf_ram (
+      .clk_i    (clk_i),
+      .rd_req_i (rd_req),
+      .rd_addr_i(rd_row),
+      .rd_data_o(rd_data),
+      .wr_req_i (data_beat_valid_i),
+      .wr_addr_i(data_beat_i.row),
+      .wr_data_i(data_beat_i.data)
+  );
+
+  // ROW PICK
+  logic                       cur_valid_q;
+  // The chunk length is copied into its own counter.
+  // verilator lint_off UNUSEDSIGNAL
+  plan_t                      cur_q;
+  // verilator lint_on UNUSEDSIGNAL
+  beat_idx_t                  cur_row_q;
+  chunk_len_t                 cur_left_q;
+  logic       [LaneWidth-1:0] pick_lane;
+  logic       [  LaneWidth:0] pick_room;
+  logic       [  LaneWidth:0] pick_bytes;
+  logic                       pick_ready;
+  logic                       pick_err;
+  logic                       pick_new_req;
+  logic                       pick_gate;
+  logic                       pick_report;
+  logic                       pick_fire;
+  logic                       pick_chunk_end;
+
+  logic                       r1_valid_q;
+  logic       [LaneWidth-1:0] r1_lane_q;
+  logic       [  LaneWidth:0] r1_bytes_q;
+  logic                       r1_zero_q;
+  logic                       r1_err_q;
+  logic                       r1_last_q;
+
+  logic                       tail_q;
+  logic                       emit_last;
+
+  assign rd_row = cur_q.base + read_row_t'(cur_row_q);
+  assign pick_lane = (cur_row_q == '0) ? cur_q.lane : '0;
+  assign pick_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane};
+  assign pick_bytes = ({4'b0, pick_room} < cur_left_q) ? pick_room : (LaneWidth + 1)'(cur_left_q);
+  assign pick_ready = cur_valid_q && (cur_q.drop || row_valid_q[rd_row]);
+  assign pick_err = !cur_q.drop && row_err_q[rd_row];
+  assign pick_new_req = cur_q.first && (cur_row_q == '0);
+
+  // A new request starts only once the old one has left the packer, so beats
+  // never mix two requests.
+  assign pick_gate = !pick_new_req || (!r1_valid_q && (!tail_q || emit_last));
+  assign pick_report = pick_err && !dead_i[TagIdxWidth'(cur_q.tag)];
+  assign pick_fire = pick_ready && pick_gate && (!pick_report || err_ready_i);
+  assign pick_chunk_end = pick_fire && (cur_left_q == chunk_len_t'(pick_bytes));
+  assign plan_pop = !cur_valid_q || pick_chunk_end;
+  assign rd_req = pick_fire && !cur_q.drop;
+  assign rows_back = rd_req;
+
+  assign err_valid_o = pick_ready && pick_gate && pick_report;
+  assign err_o.tag = cur_q.tag;
+  assign err_o.code = ErrAxiData;
+  assign err_o.info = 16'(rd_row);
+  assign dead_valid_o = err_valid_o && err_ready_i;
+  assign dead_tag_o = cur_q.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q       <= '0;
+      cur_row_q   <= '0;
+      cur_left_q  <= '0;
+    end else if (plan_pop) begin
+      cur_valid_q <= plan_valid;
+      cur_q       <= plan_head;
+      cur_row_q   <= '0;
+      cur_left_q  <= plan_head.len;
+    end else if (pick_fire) begin
+      cur_row_q  <= cur_row_q + 1'b1;
+      cur_left_q <= cur_left_q - chunk_len_t'(pick_bytes);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+      row_err_q   <= '0;
+    end else begin
+      if (rd_req) begin
+        row_valid_q[rd_row] <= 1'b0;
+      end
+      if (data_beat_valid_i) begin
+        row_valid_q[data_beat_i.row] <= 1'b1;
+        row_err_q[data_beat_i.row]   <= data_beat_i.err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_valid_q <= 1'b0;
+      r1_lane_q  <= '0;
+      r1_bytes_q <= '0;
+      r1_zero_q  <= 1'b0;
+      r1_err_q   <= 1'b0;
+      r1_last_q  <= 1'b0;
+    end else begin
+      r1_valid_q <= pick_fire;
+      if (pick_fire) begin
+        r1_lane_q  <= pick_lane;
+        r1_bytes_q <= pick_bytes;
+        r1_zero_q  <= cur_q.drop || pick_err;
+        r1_err_q   <= cur_q.drop || pick_err;
+        r1_last_q  <= cur_q.last && pick_chunk_end;
+      end
+    end
+  end
+
+  // PACKER
+  logic [   HoldBytes*8-1:0] hold_q;
+  logic [HoldCountWidth-1:0] hold_count_q;
+  logic                      err_q;
+  logic                      emit_full;
+  logic                      emit;
+  logic [HoldCountWidth-1:0] emit_bytes;
+  logic [HoldCountWidth-1:0] count_mid;
+  logic [  AxiDataWidth-1:0] r1_shifted;
+  logic [  AxiDataWidth-1:0] r1_mask;
+  logic [   HoldBytes*8-1:0] r1_bits;
+  logic [  AxiDataWidth-1:0] emit_mask;
+
+  assign emit_full  = hold_count_q >= HoldCountWidth'(AxiStrbWidth);
+  assign emit_last  = tail_q && (hold_count_q <= HoldCountWidth'(AxiStrbWidth));
+  assign emit       = emit_full || emit_last;
+  assign emit_bytes = emit_last ? hold_count_q : (emit ? HoldCountWidth'(AxiStrbWidth) : '0);
+  assign count_mid  = hold_count_q - emit_bytes;
+
+  assign r1_shifted = rd_data >> {r1_lane_q, 3'b000};
+  assign r1_mask    = AxiDataWidth'((129'd1 << {r1_bytes_q, 3'b000}) - 129'd1);
+  assign r1_bits    = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_shifted & r1_mask) : '0;
+  assign emit_mask  = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
+
+  // Bytes above the count are kept at zero, so the new row can be ORed in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q       <= '0;
+      hold_count_q <= '0;
+      tail_q       <= 1'b0;
+      err_q        <= 1'b0;
+    end else begin
+      if (emit || r1_valid_q) begin
+        hold_q       <= (hold_q >> {emit_bytes, 3'b000}) | (r1_bits << {count_mid, 3'b000});
+        hold_count_q <= count_mid + (r1_valid_q ? HoldCountWidth'(r1_bytes_q) : '0);
+      end
+      tail_q <= (tail_q && !emit_last) || (r1_valid_q && r1_last_q);
+      err_q  <= (err_q && !emit_last) || (r1_valid_q && r1_err_q);
+    end
+  end
+
+  // OUTPUT
+  logic          out_valid_q;
+  dout_rd_data_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else begin
+      out_valid_q <= emit;
+      if (emit) begin
+        out_q.data   <= err_q ? '0 : (hold_q[AxiDataWidth-1:0] & emit_mask);
+        out_q.nbytes <= 5'(emit_bytes);
+        out_q.last   <= emit_last;
+        out_q.err    <= err_q;
+      end
+    end
+  end
+
+  assign dout_data_valid_o = out_valid_q;
+  assign dout_data_o       = out_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); hold_range_a :
+  assert property (32'(hold_count_q) < HoldBytes);
+  free_range_a :
+  assert property (32'(free_rows_q) <= ReadBufRows);
+  land_free_row_a :
+  assert property (data_beat_valid_i |-> !row_valid_q[data_beat_i.row]);
+  tail_nonempty_a :
+  assert property (tail_q |-> hold_count_q != '0);
+  chunk_rows_a :
+  assert property (chunk_valid_i && !chunk_i.drop |-> 32'(chunk_rows) <= BurstBeats);
+  data_req_stable_a :
+  assert property (data_req_valid_o && !data_req_ready_i |=> data_req_valid_o && $stable(
+      data_req_o
+  ));
+`endif
+
+endmodule
