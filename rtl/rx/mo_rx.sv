@@ -1,0 +1,343 @@
+// Receive parser: checks device UPIUs against the per-tag table and routes them.
+module mo_rx
+  import mo_pkg::*;
+  import mo_rx_pkg::*;
+#(
+    parameter mo_cfg_t Cfg = MoDefaultCfg,
+    localparam int unsigned NumTags = Cfg.NumTags
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the grant limit applies here.
+    // verilator lint_off UNUSEDSIGNAL
+    input glb_cfg_t glb_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Link receive stream
+    input  logic [LinkDataWidth-1:0] link_rx_data_i,
+    // Byte validity comes from the header's segment length, so keep is not read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [LinkKeepWidth-1:0] link_rx_keep_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                     link_rx_last_i,
+    input  logic                     link_rx_valid_i,
+    output logic                     link_rx_ready_o,
+
+    // Allocation
+    input  logic   alloc_valid_i,
+    output logic   alloc_ready_o,
+    input  alloc_t alloc_i,
+
+    // Recovery flags
+    input logic [NumTags-1:0] live_i,
+    input logic [NumTags-1:0] answered_i,
+    input logic [NumTags-1:0] aborting_i,
+
+    // Grants to the RTT engine
+    output logic                 grant_valid_o,
+    input  logic                 grant_ready_i,
+    output grant_t               grant_o,
+    input  logic                 grant_done_valid_i,
+    input  tag_t                 grant_done_tag_i,
+    output logic   [NumTags-1:0] grant_held_o,
+
+    // Data In and response buffer hand-over
+    output logic       din_hdr_valid_o,
+    input  logic       din_hdr_ready_i,
+    output din_hdr_t   din_hdr_o,
+    output logic       din_beat_valid_o,
+    input  logic       din_beat_ready_i,
+    output link_beat_t din_beat_o,
+
+    // Events
+    output logic     answer_valid_o,
+    output answer_t  answer_o,
+    output logic     tag_err_valid_o,
+    output tag_err_t tag_err_o,
+    output logic     late_o,
+    output logic     err_valid_o,
+    output err_ev_t  err_o
+);
+
+  localparam int unsigned BeatDepth = 8;
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned GrantDepth = 3;
+  localparam int unsigned GrantCountWidth = $clog2(Cfg.GrantsPerTag + 1);
+
+  typedef logic [GrantCountWidth-1:0] grant_count_t;
+  typedef logic [$clog2(BeatDepth+1)-1:0] beat_count_t;
+  typedef logic [$clog2(CmdDepth+1)-1:0] cmd_count_t;
+  typedef logic [$clog2(GrantDepth+1)-1:0] grant_fill_t;
+
+  // INPUT SLICE
+  logic enable_q;
+  logic in_ready;
+  logic tap_valid;
+  logic tap_ready;
+  logic tap_fire;
+  rx_beat_t tap_beat;
+  logic check_ready;
+
+  // BUFFERS
+  logic beat_valid;
+  logic beat_ready;
+  logic beat_in_ready;
+  rx_beat_t beat;
+  // The beat buffer is sized for the check latency and its fill level steers nothing.
+  // verilator lint_off UNUSEDSIGNAL
+  beat_count_t beat_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic cmd_push;
+  logic cmd_in_ready;
+  rx_cmd_t cmd_in;
+  logic cmd_valid;
+  logic cmd_ready;
+  rx_cmd_t cmd;
+  cmd_count_t cmd_count;
+  logic grant_push;
+  logic grant_in_ready;
+  grant_t grant_in;
+  grant_fill_t grant_fill;
+
+  // TAG STATE
+  grant_count_t [NumTags-1:0] grant_count;
+  logic [NumTags-1:0] claimed;
+  logic claim;
+  logic unclaim;
+
+  // ROUTING
+  logic hdr_push;
+  logic hdr_in_ready;
+  din_hdr_t hdr_in;
+  logic out_push;
+  logic out_in_ready;
+  link_beat_t out_in;
+  logic out_last_taken;
+
+  // EVENTS
+  logic route_late;
+  logic route_err;
+  err_ev_t route_err_ev;
+  logic late_q;
+  logic err_valid_q;
+  err_ev_t err_q;
+
+  // The stream is refused until the first cycle after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  assign link_rx_ready_o = in_ready && enable_q;
+
+  mo_skid #(
+      .data_t(rx_beat_t)
+  ) u_in_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (link_rx_valid_i && enable_q),
+      .in_ready_o (in_ready),
+      .in_data_i  ('{data: link_rx_data_i, last: link_rx_last_i}),
+      .out_valid_o(tap_valid),
+      .out_ready_i(tap_ready),
+      .out_data_o (tap_beat)
+  );
+
+  assign tap_ready = beat_in_ready && check_ready;
+  assign tap_fire  = tap_valid && tap_ready;
+
+  // HEADER CHECKS
+  mo_rx_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .grant_limit_i  (glb_cfg_i.grant_limit),
+      .beat_valid_i   (tap_valid),
+      .beat_ready_o   (check_ready),
+      .beat_fire_i    (tap_fire),
+      .beat_i         (tap_beat),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_ready_o  (alloc_ready_o),
+      .alloc_i        (alloc_i),
+      .live_i         (live_i),
+      .answered_i     (answered_i),
+      .aborting_i     (aborting_i),
+      .claimed_i      (claimed),
+      .grant_count_i  (grant_count),
+      .cmd_space_i    (32'(cmd_count) <= CmdDepth - 2),
+      .cmd_valid_o    (cmd_push),
+      .cmd_o          (cmd_in),
+      .grant_space_i  (32'(grant_fill) <= GrantDepth - 2),
+      .grant_valid_o  (grant_push),
+      .grant_o        (grant_in),
+      .claim_valid_o  (claim),
+      .unclaim_valid_o(unclaim)
+  );
+
+  // BUFFERS
+  // Beats wait here while their header is checked, about five cycles behind the tap.
+  mo_fifo #(
+      .data_t(rx_beat_t),
+      .Depth (BeatDepth)
+  ) u_beat_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (tap_fire),
+      .in_ready_o (beat_in_ready),
+      .in_data_i  (tap_beat),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_ready),
+      .out_data_o (beat),
+      .count_o    (beat_count)
+  );
+
+  mo_fifo #(
+      .data_t(rx_cmd_t),
+      .Depth (CmdDepth)
+  ) u_cmd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (cmd_push),
+      .in_ready_o (cmd_in_ready),
+      .in_data_i  (cmd_in),
+      .out_valid_o(cmd_valid),
+      .out_ready_i(cmd_ready),
+      .out_data_o (cmd),
+      .count_o    (cmd_count)
+  );
+
+  mo_fifo #(
+      .data_t(grant_t),
+      .Depth (GrantDepth)
+  ) u_grant_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (grant_push),
+      .in_ready_o (grant_in_ready),
+      .in_data_i  (grant_in),
+      .out_valid_o(grant_valid_o),
+      .out_ready_i(grant_ready_i),
+      .out_data_o (grant_o),
+      .count_o    (grant_fill)
+  );
+
+  // TAG STATE
+  mo_rx_tags #(
+      .Cfg(Cfg)
+  ) u_tags (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .grant_up_i      (grant_push),
+      .grant_up_tag_i  (grant_in.tag),
+      .grant_down_i    (grant_done_valid_i),
+      .grant_down_tag_i(grant_done_tag_i),
+      .grant_count_o   (grant_count),
+      .grant_held_o    (grant_held_o),
+      .claim_i         (claim),
+      .claim_tag_i     (cmd_in.tag),
+      .release_i       (answer_valid_o),
+      .release_tag_i   (answer_o.tag),
+      .unclaim_i       (unclaim),
+      .unclaim_tag_i   (cmd_in.tag),
+      .claimed_o       (claimed)
+  );
+
+  // ROUTING
+  mo_rx_route u_route (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd),
+      .beat_valid_i    (beat_valid),
+      .beat_ready_o    (beat_ready),
+      .beat_i          (beat),
+      .hdr_valid_o     (hdr_push),
+      .hdr_ready_i     (hdr_in_ready),
+      .hdr_o           (hdr_in),
+      .out_valid_o     (out_push),
+      .out_ready_i     (out_in_ready),
+      .out_o           (out_in),
+      .out_last_taken_i(out_last_taken),
+      .answer_valid_o  (answer_valid_o),
+      .answer_o        (answer_o),
+      .late_o          (route_late),
+      .err_valid_o     (route_err),
+      .err_o           (route_err_ev)
+  );
+
+  mo_skid #(
+      .data_t(din_hdr_t)
+  ) u_hdr_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hdr_push),
+      .in_ready_o (hdr_in_ready),
+      .in_data_i  (hdr_in),
+      .out_valid_o(din_hdr_valid_o),
+      .out_ready_i(din_hdr_ready_i),
+      .out_data_o (din_hdr_o)
+  );
+
+  mo_skid #(
+      .data_t(link_beat_t)
+  ) u_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_in_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(din_beat_valid_o),
+      .out_ready_i(din_beat_ready_i),
+      .out_data_o (din_beat_o)
+  );
+
+  assign out_last_taken = din_beat_valid_o && din_beat_ready_i && din_beat_o.last;
+
+  // EVENTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q      <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      late_q      <= route_late;
+      err_valid_q <= route_err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (route_err) begin
+      err_q <= route_err_ev;
+    end
+  end
+
+  assign late_o = late_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+  assign tag_err_valid_o = err_valid_q && err_q.tag_valid;
+  assign tag_err_o = '{tag: err_q.tag, code: err_q.code};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); grant_stable_a :
+  assert property (grant_valid_o && !grant_ready_i |=> $stable(grant_o));
+  din_hdr_stable_a :
+  assert property (din_hdr_valid_o && !din_hdr_ready_i |=> $stable(din_hdr_o));
+  din_beat_stable_a :
+  assert property (din_beat_valid_o && !din_beat_ready_i |=> $stable(din_beat_o));
+  cmd_room_a :
+  assert property (cmd_push |-> cmd_in_ready);
+  grant_room_a :
+  assert property (grant_push |-> grant_in_ready);
+`endif
+
+endmodule

@@ -1,0 +1,110 @@
+// Two-stage round-robin picker over the tags that are ready to retire.
+module mo_tm_retire
+  import mo_pkg::*;
+#(
+    parameter int unsigned NumTags = 256
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic [NumTags-1:0] ready_i,
+    input  logic               take_i,
+    output logic               pick_valid_o,
+    output tag_t               pick_tag_o
+);
+
+  localparam int unsigned GroupSize = (NumTags >= 16) ? 16 : 2 ** $clog2(NumTags);
+  localparam int unsigned NumGroups = (NumTags + GroupSize - 1) / GroupSize;
+  localparam int unsigned IdxWidth = (GroupSize > 1) ? $clog2(GroupSize) : 1;
+  localparam int unsigned GroupWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned PaddedTags = NumGroups * GroupSize;
+
+  typedef logic [IdxWidth-1:0] idx_t;
+
+  logic [PaddedTags-1:0] ready_pad;
+  logic [ NumGroups-1:0] cand_valid_q;
+  idx_t [ NumGroups-1:0] cand_idx_q;
+  logic [ NumGroups-1:0] cand_ok;
+  logic                  top_valid;
+  // The stage-two index is enough, the one-hot grant is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ NumGroups-1:0] top_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [GroupWidth-1:0] top_idx;
+  logic                  fire;
+
+  assign ready_pad = PaddedTags'(ready_i);
+
+  // STAGE ONE
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group
+    logic [GroupSize-1:0] group_ready;
+    logic                 group_valid;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [GroupSize-1:0] group_grant;
+    // verilator lint_on UNUSEDSIGNAL
+    idx_t                 group_idx;
+    logic                 picked;
+
+    assign group_ready = ready_pad[g*GroupSize+:GroupSize];
+    assign picked = fire && (top_idx == GroupWidth'(g));
+
+    mo_rr_arb #(
+        .NumReq(GroupSize)
+    ) u_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (group_ready),
+        .accept_i   (picked),
+        .valid_o    (group_valid),
+        .grant_o    (group_grant),
+        .grant_idx_o(group_idx)
+    );
+
+    // The ready vector shows a picked tag for one more cycle, so a candidate
+    // equal to this cycle's pick is cancelled.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cand_valid_q[g] <= 1'b0;
+        cand_idx_q[g]   <= '0;
+      end else begin
+        cand_valid_q[g] <= group_valid && !(picked && group_idx == cand_idx_q[g]);
+        cand_idx_q[g]   <= group_idx;
+      end
+    end
+
+    // A candidate must still be ready, because a tag can leave the ready set at any time.
+    assign cand_ok[g] = cand_valid_q[g] && group_ready[cand_idx_q[g]];
+  end
+
+  // STAGE TWO
+  mo_rr_arb #(
+      .NumReq(NumGroups)
+  ) u_top_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (cand_ok),
+      .accept_i   (fire),
+      .valid_o    (top_valid),
+      .grant_o    (top_grant),
+      .grant_idx_o(top_idx)
+  );
+
+  assign fire = top_valid && take_i;
+  assign pick_valid_o = top_valid;
+
+  if (NumGroups > 1) begin : gen_tag_many
+    assign pick_tag_o = (TagWidth'(top_idx) << IdxWidth) | TagWidth'(cand_idx_q[top_idx]);
+  end else begin : gen_tag_one
+    assign pick_tag_o = TagWidth'(cand_idx_q[0]);
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); pick_ready_a :
+  assert property (pick_valid_o |-> ready_i[pick_tag_o]);
+  pick_range_a :
+  assert property (pick_valid_o |-> 32'(pick_tag_o) < NumTags);
+`endif
+
+endmodule
