@@ -39,6 +39,7 @@ module mo_ufshc
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
 
   // CONFIGURATION AND STATUS
   glb_cfg_t                         glb_cfg;
@@ -439,7 +440,7 @@ module mo_ufshc
   ))
   else $error("allocation record changed while stalled");
   free_live_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> tag_live[free_tag])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> tag_live[free_tag[TagIdxWidth-1:0]])
   else $error("tag freed while not live");
 `endif
 

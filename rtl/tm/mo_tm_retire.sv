@@ -17,6 +17,7 @@ module mo_tm_retire
   localparam int unsigned IdxWidth = (GroupSize > 1) ? $clog2(GroupSize) : 1;
   localparam int unsigned GroupWidth = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PaddedTags = NumGroups * GroupSize;
+  localparam int unsigned PadIdxWidth = (PaddedTags > 1) ? $clog2(PaddedTags) : 1;
 
   typedef logic [IdxWidth-1:0] idx_t;
 
@@ -102,7 +103,7 @@ module mo_tm_retire
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); pick_ready_a :
-  assert property (pick_valid_o |-> ready_i[pick_tag_o]);
+  assert property (pick_valid_o |-> ready_pad[pick_tag_o[PadIdxWidth-1:0]]);
   pick_range_a :
   assert property (pick_valid_o |-> 32'(pick_tag_o) < NumTags);
 `endif
