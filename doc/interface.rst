@@ -196,8 +196,8 @@ The engine sends these packets:
 - Command: flags bit 0 for a read, bit 1 for a write, the descriptor's LUN,
   the tag, data segment length 0, word 1 the expected length, bytes 16 to 31
   the CDB.
-- Query Request: the descriptor's Query function in byte 4, word 1 the
-  expected length, bytes 16 to 31 the descriptor's opaque bytes.
+- Query Request: LUN 0, the tag, the descriptor's Query function in byte 4,
+  word 1 the expected length, bytes 16 to 31 the descriptor's opaque bytes.
 - NOP OUT: the descriptor's LUN and the tag, every other field zero.
 - Data Out: the LUN of the RTT it answers, the tag, the segment length, word
   2 the segment's buffer offset, then the data.
@@ -279,7 +279,8 @@ with that code and response 0x83 without any UPIU being sent:
      - 0x05
 
 The data of a Query read comes back in the Query Response's data segment and
-is written to the response buffer.
+is written to the response buffer. The Query write check uses DOUT_SEG as it is
+when the descriptor arrives.
 
 Scatter list
 ------------
@@ -288,8 +289,8 @@ A scatter list is an array of 16-byte entries: bytes 0 to 7 the buffer
 address (any byte alignment), bytes 8 to 11 its length in bytes (at least
 1), bytes 12 to 15 reserved. The transfer's bytes fill the entries in order.
 An entry of length 0, or data beyond the last entry, is an error (code 0x25)
-on the command, and those bytes are not written (Data In) or are sent as zeros
-(Data Out).
+on the command. Data In bytes that fall there are not written. A Data Out
+segment that needs them is treated like a read error (see the error table).
 
 Completion entry
 ----------------
@@ -362,9 +363,11 @@ while their phase matches the phase it expects.
 
 The stored head of an SQ advances by one, in queue order, as each descriptor
 of the queue has been read into the engine. A slot between the last reported
-head and the tail must not be rewritten by software. The SQ head in an entry
-is therefore at least one past the index of the command's own descriptor and
-at most the tail, counting around the ring.
+head and the tail must not be rewritten by software. Number the descriptors
+posted to an SQ since it was enabled 0, 1, 2 and so on. If a command's
+descriptor is number k and P descriptors have been posted when its entry is
+read, the SQ head in the entry equals n modulo the queue size for some n with
+k + 1 <= n <= P.
 
 Response buffer
 ---------------
@@ -461,7 +464,9 @@ queues at or above the configured number, read as 0 and ignore writes.
 TAG_LIMIT takes a write only while CTRL.ENABLE is 0 and STATUS.IDLE is 1.
 The error log holds 16 entries. The source field names the unit that saw the
 error (0 fetcher, 1 receive parser, 2 DMA, 3 completion writer, 4 RTT
-engine).
+engine, 5 register block). Events raised in one cycle are logged in source
+order. For an error that names no tag, the tag field holds the queue number
+(plus 0x20 for a CQ) and the tag valid bit is 0.
 
 Submission queue n has its registers at 0x1000 + 0x40 x n, completion queue n
 at 0x2000 + 0x40 x n.
@@ -533,11 +538,13 @@ at 0x2000 + 0x40 x n.
    * - CQ + 0x14
      - CQ_TAIL
      - RO
-     - [11:0] tail, [16] phase of the next entry
-     - 0
+     - [11:0] tail of acknowledged entries, [16] phase of the next entry
+     - 0x00010000
 
 The base, size and CQ number of a queue take writes only while the queue is
-disabled. While a queue is disabled its tail, heads and phase are held at
+disabled. A CQ number at or above the number of queues is ignored. Entry
+writes already issued when a CQ is disabled still land, so software waits for
+STATUS.IDLE before reusing the ring's memory. While a queue is disabled its tail, heads and phase are held at
 their reset values (phase 1) and doorbell writes are ignored, so enabling a
 queue starts it empty. A doorbell value at or above the queue size is ignored
 and logged with code 0x40 (the log's tag field is the queue number, plus 0x20
@@ -551,7 +558,8 @@ Fetch
 ~~~~~
 
 A queue has work when it is enabled, CTRL.ENABLE is set, it is not halted and
-its tail differs from the engine's fetch position. The fetcher serves such
+its tail differs from the engine's fetch position. A tail equal to the head
+means an empty queue, so an SQ holds at most its size minus one descriptors. The fetcher serves such
 queues by weighted round robin: a queue sends up to WEIGHT descriptors in its
 turn, then the turn passes on. Up to 8 descriptors are prefetched, each read as
 one 64-byte burst. A doorbell written while the queue is being fetched is
@@ -620,7 +628,8 @@ The manager issues INCR bursts of 16-byte beats, at most 256 bytes long, that
 never cross a 4 KiB boundary. It keeps at most 16 reads and 16 writes
 outstanding, uses any of the 16 IDs, accepts read data of different IDs out of
 order and interleaved, and keeps ``r_ready`` and ``b_ready`` high. Write
-strobes mark the bytes written. Reads of partial beats read the whole beat.
+strobes mark the bytes written, and a W beat may be offered before its AW
+has been accepted. Reads of partial beats read the whole beat.
 A completion entry is written only after every data and response buffer write
 of its command has been acknowledged, and nothing else is promised about the
 order of accesses.
@@ -675,15 +684,16 @@ is also logged in ERR_LOG.
        requests
      - 0x19
    * - AXI error on a data write or read
-     - error on the command, the rest of its data dropped (reads return
-       zeros)
+     - error on the command, the rest of its data and its response buffer
+       write dropped (reads return zeros)
      - 0x20
    * - AXI error on a scatter list read
      - error on the command, its data dropped
      - 0x21
    * - AXI error on a descriptor read
      - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
-       completion, logged. Disabling the queue clears the halt
+       completion, logged. Reads of the queue issued before the halt took
+       effect (up to two) still run. Disabling the queue clears the halt
      - 0x22
    * - AXI error on a completion entry write
      - entry lost, tag freed, no further entries written to that CQ until it
@@ -691,8 +701,20 @@ is also logged in ERR_LOG.
      - 0x23
    * - read error on Data Out after its header has gone out
      - packet completed with zero bytes to its declared length, error on the
-       command, its later grants discarded
+       command, the rest of the grant and the command's later grants
+       discarded. A segment whose header has not gone out is not sent
      - 0x24
+
+The checks are made in this order, and the first failure decides: header cut
+short, unknown type (including a type byte with bit 7 or 6 set), Task
+Management Response or Reject of a Task Management Request, late traffic,
+data segment framing, then for Data In and RTT the direction, zero length,
+offset, length, grant limit and, for an RTT, an aborting tag. A Response,
+Query Response or Reject with a data segment of 64 KiB or more is malformed.
+An answer cut short writes its response buffer padded with zeros and does not
+answer the command. A Data In cut short still moves the expected offset by its
+full length. Errors are logged at the packet's last beat, in packet order, and
+for a receive error that names no tag the log's tag field holds header byte 3.
 
 The stream is never stalled by an error, and a command with an error still
 completes once it is answered.
