@@ -28,7 +28,9 @@ LINT_TOPS := mo_ufshc mo_ufshc_small
 LINT_EXTRA_mo_ufshc :=
 LINT_EXTRA_mo_ufshc_small := dv/lint/mo_ufshc_small.sv
 VERILATOR_LINT_FLAGS := --lint-only -Wall dv/lint/verilator.vlt
-SLANG_FLAGS := -Wextra -Werror --error-limit 0 -q
+# A cast that sizes a value for one configuration is the same type at another,
+# so useless-cast warnings are off.
+SLANG_FLAGS := -Wextra -Werror -Wno-useless-cast --error-limit 0 -q
 
 # TESTBENCHES
 TB_TOP := tb_top

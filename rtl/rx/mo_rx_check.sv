@@ -197,7 +197,7 @@ module mo_rx_check
       sum_q         <= '0;
       off_match_q   <= 1'b0;
     end else if (beat_fire_i && in_header) begin
-      unique case (hdr_beat_q)
+      case (hdr_beat_q)
         2'd0: begin
           type_q      <= in_hdr.upiu_type;
           type_high_q <= in_hdr.reserved0;
