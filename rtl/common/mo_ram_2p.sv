@@ -50,7 +50,10 @@ module mo_ram_2p #(
     logic [      PadWidth-1:0] bank_rd_data  [2**BankWidth];
     // verilator lint_on UNUSEDSIGNAL
 
-    assign wr_data_pad = PadWidth'(wr_data_i);
+    always_comb begin
+      wr_data_pad = '0;
+      wr_data_pad[Width-1:0] = wr_data_i;
+    end
 
     // ADDRESS SPLIT
     if (NumBanks > 1) begin : gen_banked
@@ -59,8 +62,12 @@ module mo_ram_2p #(
       assign rd_bank = rd_addr_i[AddrWidth-1:MacroAddrWidth];
       assign wr_bank = wr_addr_i[AddrWidth-1:MacroAddrWidth];
     end else begin : gen_single
-      assign rd_macro_addr = MacroAddrWidth'(rd_addr_i);
-      assign wr_macro_addr = MacroAddrWidth'(wr_addr_i);
+      always_comb begin
+        rd_macro_addr = '0;
+        wr_macro_addr = '0;
+        rd_macro_addr[AddrWidth-1:0] = rd_addr_i;
+        wr_macro_addr[AddrWidth-1:0] = wr_addr_i;
+      end
       assign rd_bank = '0;
       assign wr_bank = '0;
     end

@@ -169,24 +169,28 @@ module mo_cpl
 
   // PENDING LISTS
   logic       [NumQueues-1:0] nonempty;
+  logic       [NumQueues-1:0] nonempty_next;
   logic                       lists_empty;
   logic                       pop_q;
   queue_idx_t                 sel_q;
+  logic       [NumQueues-1:0] sel_hot_q;  // sel_q as one-hot
+  logic       [NumQueues-1:0] pop_hot;
 
   mo_cpl_list #(
       .NumQueues(NumQueues),
       .NumTags  (NumTags)
   ) u_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .link_valid_i(link_valid_q),
-      .link_queue_i(link_queue_q),
-      .link_tag_i  (link_tag_q),
-      .pop_valid_i (pop_fire),
-      .pop_queue_i (sel_q),
-      .pop_tag_o   (pop_tag),
-      .nonempty_o  (nonempty),
-      .empty_o     (lists_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .link_valid_i   (link_valid_q),
+      .link_queue_i   (link_queue_q),
+      .link_tag_i     (link_tag_q),
+      .pop_valid_i    (pop_hot),
+      .pop_queue_i    (sel_q),
+      .pop_tag_o      (pop_tag),
+      .nonempty_o     (nonempty),
+      .nonempty_next_o(nonempty_next),
+      .empty_o        (lists_empty)
   );
 
   // QUEUE STATE
@@ -195,11 +199,12 @@ module mo_cpl
   qptr_t   [NumQueues-1:0] posted_tail_q;  // next slot to be acknowledged
   logic    [NumQueues-1:0] phase_q;
   logic    [NumQueues-1:0] epoch_q;
+  logic    [NumQueues-1:0] enable_q;
   logic    [NumQueues-1:0] enable_seen_q;
   logic    [NumQueues-1:0] stopped_q;
+  logic    [NumQueues-1:0] full_q;
   logic    [NumQueues-1:0] posted_wrap;
-  logic    [NumQueues-1:0] full;
-  logic    [NumQueues-1:0] eligible;
+  logic    [NumQueues-1:0] eligible_q;  // from the next state of its four terms
   qptr_t   [NumQueues-1:0] wr_after_next;
   qptr_t   [NumQueues-1:0] posted_tail_next;
 
@@ -212,18 +217,36 @@ module mo_cpl
     logic [QueueSizeWidth-1:0] posted_inc;
     logic                      pop_here;
     logic                      ack_here;
+    logic                      full_after_pop;
+    logic                      full_after_hold;
+    logic                      stopped_next;
+    logic                      full_next;
 
     // The slot after the write tail is kept ready, so full is one compare.
     assign after_inc = {1'b0, wr_after_q[q]} + 1'b1;
     assign wr_after_next[q] = (after_inc == cq_cfg_i[q].size) ? '0 : after_inc[QueuePtrWidth-1:0];
-    assign full[q] = (wr_after_q[q] == cq_head_i[q]);
-    assign eligible[q] = cq_cfg_i[q].enable && !stopped_q[q] && nonempty[q] && !full[q];
+
+    // Full is compared a cycle ahead against this cycle's head, for both outcomes of
+    // the pop, to keep the head compare off the pop path. A queue then stays full for
+    // one cycle after its head moves.
+    assign full_after_pop = (wr_after_next[q] == cq_head_i[q]);
+    assign full_after_hold = (wr_after_q[q] == cq_head_i[q]);
+
+    always_comb begin
+      if (!enable_q[q]) begin
+        stopped_next = 1'b0;
+        full_next    = (cq_head_i[q] == qptr_t'(1));
+      end else begin
+        stopped_next = stopped_q[q] || (ack_here && ack_err_q);
+        full_next    = pop_here ? full_after_pop : full_after_hold;
+      end
+    end
 
     assign posted_inc = {1'b0, posted_tail_q[q]} + 1'b1;
     assign posted_wrap[q] = (posted_inc == cq_cfg_i[q].size);
     assign posted_tail_next[q] = posted_wrap[q] ? '0 : posted_inc[QueuePtrWidth-1:0];
 
-    assign pop_here = pop_fire && (sel_q == queue_idx_t'(q));
+    assign pop_here = pop_hot[q];
     assign ack_here = ack_valid_q && (ack_q.cq == queue_idx_t'(q)) && (ack_q.epoch == epoch_q[q]);
 
     // Disabling a queue starts a new epoch, so acknowledgements of its old
@@ -237,17 +260,21 @@ module mo_cpl
         stopped_q[q]     <= 1'b0;
         epoch_q[q]       <= 1'b0;
         enable_seen_q[q] <= 1'b0;
+        full_q[q]        <= 1'b0;
+        eligible_q[q]    <= 1'b0;
       end else begin
-        enable_seen_q[q] <= cq_cfg_i[q].enable;
-        if (enable_seen_q[q] && !cq_cfg_i[q].enable) begin
+        enable_seen_q[q] <= enable_q[q];
+        stopped_q[q]     <= stopped_next;
+        full_q[q]        <= full_next;
+        eligible_q[q]    <= cq_cfg_i[q].enable && !stopped_next && nonempty_next[q] && !full_next;
+        if (enable_seen_q[q] && !enable_q[q]) begin
           epoch_q[q] <= !epoch_q[q];
         end
-        if (!cq_cfg_i[q].enable) begin
+        if (!enable_q[q]) begin
           wr_tail_q[q]     <= '0;
           wr_after_q[q]    <= qptr_t'(1);
           posted_tail_q[q] <= '0;
           phase_q[q]       <= 1'b1;
-          stopped_q[q]     <= 1'b0;
         end else begin
           if (pop_here) begin
             wr_tail_q[q]  <= wr_after_q[q];
@@ -258,11 +285,20 @@ module mo_cpl
           end
           if (ack_here) begin
             posted_tail_q[q] <= posted_tail_next[q];
-            if (ack_err_q) begin
-              stopped_q[q] <= 1'b1;
-            end
           end
         end
+      end
+    end
+  end
+
+  // Enables are configuration and are registered here, so the writer starts and
+  // stops a queue one cycle after its register changes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        enable_q[q] <= cq_cfg_i[q].enable;
       end
     end
   end
@@ -286,7 +322,7 @@ module mo_cpl
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (eligible),
+      .req_i      (eligible_q),
       .accept_i   (issue),
       .valid_o    (arb_valid),
       .grant_o    (arb_grant),
@@ -295,16 +331,19 @@ module mo_cpl
 
   assign out_room = (32'(out_count) + 32'(c_valid_q)) < OutDepth;
   assign issue    = arb_valid && !pop_q && flight_ready && out_room;
-  assign pop_fire = pop_q && eligible[sel_q];
+  assign pop_hot  = {NumQueues{pop_q}} & sel_hot_q & eligible_q;
+  assign pop_fire = |pop_hot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_q <= 1'b0;
-      sel_q <= '0;
+      pop_q     <= 1'b0;
+      sel_q     <= '0;
+      sel_hot_q <= '0;
     end else begin
       pop_q <= issue;
       if (issue) begin
-        sel_q <= arb_idx;
+        sel_q     <= arb_idx;
+        sel_hot_q <= arb_grant;
       end
     end
   end
@@ -314,15 +353,27 @@ module mo_cpl
   logic        [          AddrSplit-1:0] c_addr_low_q;
   logic                                  c_carry_q;
   logic        [AddrWidth-AddrSplit-1:0] c_base_high_q;
+  logic        [AddrWidth-AddrSplit-1:0] base_next;
   logic        [            AddrSplit:0] addr_low;
   addr_t                                 sel_base;
+  qptr_t                                 sel_tail;
+  logic                                  sel_phase;
   cpl_entry_t                            entry;
   cpl_wr_req_t                           out_req;
 
-  assign sel_base = cq_cfg_i[sel_q].base;
-  assign addr_low = {1'b0, sel_base[AddrSplit-1:0]} + {1'b0, wr_tail_q[sel_q], $clog2(
-      CplEntryBytes
-  )'(0)};
+  // One-hot selects, to keep the address add short
+  always_comb begin
+    sel_base  = '0;
+    sel_tail  = '0;
+    sel_phase = 1'b0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      sel_base  = sel_base | (cq_cfg_i[q].base & {AddrWidth{sel_hot_q[q]}});
+      sel_tail  = sel_tail | (wr_tail_q[q] & {QueuePtrWidth{sel_hot_q[q]}});
+      sel_phase = sel_phase | (phase_q[q] && sel_hot_q[q]);
+    end
+  end
+
+  assign addr_low = {1'b0, sel_base[AddrSplit-1:0]} + {1'b0, sel_tail, $clog2(CplEntryBytes)'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,10 +383,11 @@ module mo_cpl
     end
   end
 
-  // The upper address half takes the carry of the lower add one cycle later.
+  // The upper address half takes the carry of the lower add one cycle later. The
+  // entry is only used after a pop, so the capture needs no more than the pop cycle.
   always_ff @(posedge clk_i) begin
-    if (pop_fire) begin
-      c_phase_q     <= phase_q[sel_q];
+    if (pop_q) begin
+      c_phase_q     <= sel_phase;
       c_addr_low_q  <= addr_low[AddrSplit-1:0];
       c_carry_q     <= addr_low[AddrSplit];
       c_base_high_q <= sel_base[AddrWidth-1:AddrSplit];
@@ -368,7 +420,23 @@ module mo_cpl
     endcase
   end
 
-  assign out_req.addr = {c_base_high_q + (AddrWidth - AddrSplit)'(c_carry_q), c_addr_low_q};
+  // The upper half is incremented in two parts, the top one selected by the carry
+  // of the other, so no carry runs through all of it.
+  localparam int unsigned HighWidth = AddrWidth - AddrSplit;
+  localparam int unsigned HighSplit = HighWidth / 2;
+
+  logic [          HighSplit-1:0] high_low_next;
+  logic [HighWidth-HighSplit-1:0] high_top_next;
+  logic                           high_low_full;
+
+  assign high_low_next = c_base_high_q[HighSplit-1:0] + 1'b1;
+  assign high_top_next = c_base_high_q[HighWidth-1:HighSplit] + 1'b1;
+  assign high_low_full = &c_base_high_q[HighSplit-1:0];
+  assign base_next = {
+    high_low_full ? high_top_next : c_base_high_q[HighWidth-1:HighSplit], high_low_next
+  };
+
+  assign out_req.addr = {c_carry_q ? base_next : c_base_high_q, c_addr_low_q};
   assign out_req.data = entry;
 
   // WRITE REQUESTS
@@ -486,7 +554,11 @@ module mo_cpl
   out_never_full_a :
   assert property (c_valid_q |-> out_ready);
   pop_enabled_a :
-  assert property (pop_fire |-> cq_cfg_i[sel_q].enable && !stopped_q[sel_q]);
+  assert property (pop_fire |-> enable_q[sel_q] && !stopped_q[sel_q]);
+  sel_onehot_a :
+  assert property (pop_q |-> $onehot(sel_hot_q) && sel_hot_q[sel_q]);
+  base_next_a :
+  assert property (c_valid_q |-> base_next == c_base_high_q + 1'b1);
   flight_never_full_a :
   assert property (pop_fire |-> flight_ready);
   retire_stable_a :
@@ -502,9 +574,13 @@ module mo_cpl
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_checks
     after_tail_a :
-    assert property (cq_cfg_i[q].enable |->
+    assert property (enable_q[q] |->
                      ({1'b0, wr_after_q[q]} == {1'b0, wr_tail_q[q]} + 1'b1) ||
                      (wr_after_q[q] == '0 && {1'b0, wr_tail_q[q]} + 1'b1 == cq_cfg_i[q].size));
+    eligible_a :
+    assert property (eligible_q[q] == (enable_q[q] && !stopped_q[q] && nonempty[q] && !full_q[q]));
+    full_tracks_head_a :
+    assert property ($past(rst_ni) |-> full_q[q] == (wr_after_q[q] == $past(cq_head_i[q])));
     tail_range_a :
     assert property ({1'b0, wr_tail_q[q]} < cq_cfg_i[q].size &&
                      {1'b0, posted_tail_q[q]} < cq_cfg_i[q].size);

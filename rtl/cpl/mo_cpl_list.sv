@@ -10,10 +10,11 @@ module mo_cpl_list #(
     input  logic                     link_valid_i,
     input  logic [QueueIdxWidth-1:0] link_queue_i,
     input  logic [  TagIdxWidth-1:0] link_tag_i,
-    input  logic                     pop_valid_i,
+    input  logic [    NumQueues-1:0] pop_valid_i,      // one-hot, the queue of pop_queue_i
     input  logic [QueueIdxWidth-1:0] pop_queue_i,
     output logic [  TagIdxWidth-1:0] pop_tag_o,
     output logic [    NumQueues-1:0] nonempty_o,
+    output logic [    NumQueues-1:0] nonempty_next_o,
     output logic                     empty_o
 );
 
@@ -44,15 +45,19 @@ module mo_cpl_list #(
 
   // HEAD, TAIL AND COUNT
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
-    logic link_here;
-    logic pop_here;
-    logic restart;
+    logic   link_here;
+    logic   pop_here;
+    logic   restart;
+    count_t count_next;
 
     assign link_here = link_valid_i && (link_queue_i == queue_idx_t'(q));
-    assign pop_here = pop_valid_i && (pop_queue_i == queue_idx_t'(q));
+    assign pop_here = pop_valid_i[q];
 
     // The new tag becomes the head of an empty list, or of one emptied this cycle.
     assign restart = link_here && ((count_q[q] == '0) || (pop_here && (count_q[q] == count_t'(1))));
+
+    assign count_next = count_q[q] + count_t'(link_here) - count_t'(pop_here);
+    assign nonempty_next_o[q] = (count_next != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -68,7 +73,7 @@ module mo_cpl_list #(
         if (link_here) begin
           tail_q[q] <= link_tag_i;
         end
-        count_q[q] <= count_q[q] + count_t'(link_here) - count_t'(pop_here);
+        count_q[q] <= count_next;
       end
     end
 
@@ -84,9 +89,11 @@ module mo_cpl_list #(
   default disable iff (!rst_ni); link_queue_range_a :
   assert property (link_valid_i |-> 32'(link_queue_i) < NumQueues);
   pop_queue_range_a :
-  assert property (pop_valid_i |-> 32'(pop_queue_i) < NumQueues);
+  assert property (pop_valid_i != '0 |-> 32'(pop_queue_i) < NumQueues);
+  pop_queue_a :
+  assert property (pop_valid_i != '0 |-> $onehot(pop_valid_i) && pop_valid_i[pop_queue_i]);
   pop_nonempty_a :
-  assert property (pop_valid_i |-> nonempty_o[pop_queue_i]);
+  assert property (pop_valid_i != '0 |-> nonempty_o[pop_queue_i]);
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_checks
     count_range_a :

@@ -119,31 +119,76 @@ module mo_regs_errlog
   assign log_word_o = (count_q != '0) ? {1'b1, (AxilDataWidth - 1)'(log_q[rd_ptr_q])} : '0;
 
   // COUNTERS
+  // Each saturating counter adds to its low byte only. The upper part and its
+  // successor are both held, so a carry out of the low byte picks one instead
+  // of rippling through 32 bits.
+  localparam int unsigned NumCounters = 3;
+  localparam int unsigned CountLowWidth = 8;
+  localparam int unsigned CountHighWidth = AxilDataWidth - CountLowWidth;
+
+  typedef enum int unsigned {
+    CountErr  = 0,
+    CountLost = 1,
+    CountLate = 2
+  } counter_e;
+
+  logic [RankWidth-1:0] lost_q;
+  logic late_q;  // late_i registered, its count is one cycle behind
+  logic [CountLowWidth-1:0] counter_add[NumCounters];
+  logic [CountLowWidth-1:0] low_q[NumCounters];
+  logic [CountHighWidth-1:0] high_q[NumCounters];
+  logic [CountHighWidth-1:0] high_next_q[NumCounters];  // high_q + 1
+  logic high_full_q[NumCounters];  // high_q is all ones
+  word_t counter_value[NumCounters];
   word_t err_count_q;
   word_t err_lost_q;
   word_t late_count_q;
-  logic [RankWidth-1:0] lost_q;
-  logic [AxilDataWidth:0] err_count_sum;
-  logic [AxilDataWidth:0] err_lost_sum;
-
-  assign err_count_sum = {1'b0, err_count_q} + (AxilDataWidth + 1)'(total_q);
-  assign err_lost_sum  = {1'b0, err_lost_q} + (AxilDataWidth + 1)'(lost_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_count_q  <= '0;
-      err_lost_q   <= '0;
-      late_count_q <= '0;
-      lost_q       <= '0;
+      lost_q <= '0;
+      late_q <= 1'b0;
     end else begin
-      lost_q      <= lost;
-      err_count_q <= err_count_sum[AxilDataWidth] ? '1 : err_count_sum[AxilDataWidth-1:0];
-      err_lost_q  <= err_lost_sum[AxilDataWidth] ? '1 : err_lost_sum[AxilDataWidth-1:0];
-      if (late_i && (late_count_q != '1)) begin
-        late_count_q <= late_count_q + 1'b1;
-      end
+      lost_q <= lost;
+      late_q <= late_i;
     end
   end
+
+  assign counter_add[CountErr]  = CountLowWidth'(total_q);
+  assign counter_add[CountLost] = CountLowWidth'(lost_q);
+  assign counter_add[CountLate] = CountLowWidth'(late_q);
+
+  for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
+    logic [CountLowWidth:0] low_sum;
+    logic                   carry;
+
+    assign low_sum = {1'b0, low_q[c]} + {1'b0, counter_add[c]};
+    assign carry   = low_sum[CountLowWidth];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_q[c]       <= '0;
+        high_q[c]      <= '0;
+        high_next_q[c] <= CountHighWidth'(1);
+        high_full_q[c] <= 1'b0;
+      end else if (carry && high_full_q[c]) begin
+        low_q[c] <= '1;
+      end else begin
+        low_q[c] <= low_sum[CountLowWidth-1:0];
+        if (carry) begin
+          high_q[c]      <= high_next_q[c];
+          high_next_q[c] <= high_next_q[c] + 1'b1;
+          high_full_q[c] <= (high_next_q[c] == '1);
+        end
+      end
+    end
+
+    assign counter_value[c] = {high_q[c], low_q[c]};
+  end
+
+  assign err_count_q  = counter_value[CountErr];
+  assign err_lost_q   = counter_value[CountLost];
+  assign late_count_q = counter_value[CountLate];
 
   assign err_count_o  = err_count_q;
   assign err_lost_o   = err_lost_q;
@@ -168,6 +213,13 @@ module mo_regs_errlog
   assert property (CountWidth'(total_q) <= room |-> lost == '0);
   err_count_monotonic_a :
   assert property ($stable(err_count_q) || err_count_q > $past(err_count_q));
+
+  for (genvar c = 0; c < NumCounters; c++) begin : gen_counter_checks
+    high_next_a :
+    assert property (high_next_q[c] == high_q[c] + 1'b1);
+    high_full_a :
+    assert property (high_full_q[c] == (high_q[c] == '1));
+  end
 `endif
 
 endmodule

@@ -174,6 +174,8 @@ module mo_rtt
   seg_id_t                         seg_id_q;
   logic         [  SpaceWidth-1:0] space_q;
   logic         [  SpaceWidth-1:0] release_slots;
+  logic         [  SpaceWidth-1:0] space_kept;
+  logic         [  SpaceWidth-1:0] space_taken;
   logic                            at_boundary;
   seg_len_t                        new_len;
   seg_len_t                        req_rem;
@@ -205,6 +207,11 @@ module mo_rtt
   assign req_tail = {1'b0, req_rem[ReqShift-1:0]} + ReqLenWidth'(SlotBytes - 1);
   assign req_slots = req_big ? ReqSlotWidth'(ReqSlots) : ReqSlotWidth'(req_tail >> SlotShift);
   assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
+
+  // Both space updates are ready before the issue decision, which waits on the
+  // tag stop lookup.
+  assign space_kept = space_q + release_slots;
+  assign space_taken = space_kept - SpaceWidth'(req_slots);
 
   assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
   assign can_issue = out_free && req_push_ready && (space_q >= SpaceWidth'(req_slots));
@@ -242,7 +249,7 @@ module mo_rtt
       if (open_fire) begin
         seg_id_q <= seg_id_q + 1'b1;
       end
-      space_q <= space_q - (issue ? SpaceWidth'(req_slots) : '0) + release_slots;
+      space_q <= issue ? space_taken : space_kept;
       if (issue) begin
         dout_rd_valid_q <= 1'b1;
       end else if (dout_rd_ready_i) begin

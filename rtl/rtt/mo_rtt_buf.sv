@@ -158,6 +158,7 @@ module mo_rtt_buf
   logic                     wr_upper;
   logic                     seg_end_beat;
   logic                     wr_req;
+  logic      [         1:0] commit_step;  // slots made readable by this write
   logic      [ RowBits-1:0] wr_data;
   logic                     seg_err_q;
 
@@ -166,6 +167,7 @@ module mo_rtt_buf
   assign wr_req = beat_valid_q && (wr_upper || seg_end_beat);
   assign wr_data = {beat_q.data, wr_upper ? asm_q : beat_q.data};
   assign req_pop = beat_valid_q && beat_q.last;
+  assign commit_step = wr_slot_q[1:0] + 2'd1 - commit_q[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,7 +256,8 @@ module mo_rtt_buf
   // READER
   logic                              gd_out_now;
   logic                              head_stop;
-  slot_ptr_t                         avail;
+  slot_ptr_t                         avail_q;  // commit_q - rd_slot_q
+  slot_ptr_t                         rd_step;
   logic                              discard_q;
   logic      [     SegBeatWidth-1:0] beats_left_q;
   logic      [     SegSlotWidth-1:0] slots_left_q;
@@ -276,13 +279,12 @@ module mo_rtt_buf
   logic                              meta_valid_q;
   row_meta_t                         meta_q;
 
-  assign avail = commit_q - rd_slot_q;
   assign head_stop = stop_i[head.tag[TagIdxWidth-1:0]];
   assign seg_out_free = !dout_seg_valid_q || dout_seg_ready_i;
 
   // Idle decisions on the head record
   assign offer_now = (rd_state_q == RdIdle) && head_valid && !head.empty && !head_stop
-                   && !discard_q && (avail != '0) && seg_out_free;
+                   && !discard_q && (avail_q != '0) && seg_out_free;
   assign enter_drop = (rd_state_q == RdIdle) && head_valid && !head.empty
                     && (head_stop || discard_q);
 
@@ -296,10 +298,11 @@ module mo_rtt_buf
   assign row_seg_last = (beats_left_q == SegBeatWidth'(row_words));
   assign row_room = (row_count + RowCountWidth'(meta_valid_q)) < RowCountWidth'(RowDepth);
   assign rd_issue = (rd_state_q == RdStream) && !wr_req && row_room
-                  && (avail >= slot_ptr_t'(row_slots));
+                  && (avail_q >= slot_ptr_t'(row_slots));
 
   // Dropped data is let go as soon as it is committed.
-  assign drop_take = (SegSlotWidth'(avail) < slots_left_q) ? SegSlotWidth'(avail) : slots_left_q;
+  assign drop_take = (SegSlotWidth'(avail_q) < slots_left_q) ? SegSlotWidth'(avail_q)
+                                                              : slots_left_q;
   assign drop_done = (rd_state_q == RdDrop) && (slots_left_q == '0);
 
   // A grant closes here when it was discarded, and the output side has the port first.
@@ -317,6 +320,27 @@ module mo_rtt_buf
     end
   end
 
+  // The readable count is kept as a register, so the drop amount is one compare
+  // away from it rather than a subtract and a compare.
+  always_comb begin
+    rd_step = '0;
+    if (rd_state_q == RdStream && rd_issue) begin
+      rd_step = slot_ptr_t'(row_slots);
+    end else if (rd_state_q == RdDrop && !drop_done) begin
+      rd_step = slot_ptr_t'(drop_take);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+    end else if (wr_req) begin
+      avail_q <= avail_q + slot_ptr_t'(commit_step) - rd_step;
+    end else begin
+      avail_q <= avail_q - rd_step;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_state_q <= RdIdle;
@@ -331,7 +355,7 @@ module mo_rtt_buf
       if (dout_seg_ready_i) begin
         dout_seg_valid_q <= 1'b0;
       end
-      unique case (rd_state_q)
+      case (rd_state_q)
         RdIdle: begin
           if (offer_now) begin
             rd_state_q <= RdStream;
@@ -500,9 +524,11 @@ module mo_rtt_buf
   full_beat_inside_a :
   assert property (dout_data_valid_i && !dout_data_i.last |-> dout_data_i.nbytes == 5'd16);
   commit_behind_writer_a :
-  assert property (slot_ptr_t'(wr_slot_q - commit_q) <= slot_ptr_t'(2));
+  assert property (wr_slot_q - commit_q <= slot_ptr_t'(2));
   reader_behind_commit_a :
-  assert property (avail <= slot_ptr_t'(NumSlots));
+  assert property (avail_q <= slot_ptr_t'(NumSlots));
+  avail_tracks_a :
+  assert property (avail_q == commit_q - rd_slot_q);
   row_no_overflow_a :
   assert property (meta_valid_q |-> row_in_ready);
   no_port_clash_a :

@@ -36,6 +36,7 @@ module mo_sqf
   localparam int unsigned ReqDepth = 4;  // covers the two address stages and the output
   localparam int unsigned CreditWidth = $clog2(ReqDepth + 1);
   localparam int unsigned IndexShift = $clog2(DescBytes);
+  localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   logic                                room;
   logic                                glb_enable_q;  // configuration, registered here
@@ -279,6 +280,8 @@ module mo_sqf
   assert property (sqe_valid_o && !sqe_ready_i |=> sqe_valid_o && $stable(sqe_o));
   no_pick_when_disabled_a :
   assert property (!glb_enable_q |-> !pick);
+  no_pick_when_halted_a :
+  assert property (pick |-> !halted_q[pick_qid[QueueIdxWidth-1:0]]);
   idle_means_no_read_a :
   assert property (idle_o |-> !desc_rd_req_valid_o && !addr_valid_q && !read_valid);
 `endif

@@ -16,7 +16,7 @@ module mo_sqf_wrr
     output qid_t                    pick_qid_o,
     output logic                    read_valid_o,    // the pick of the previous cycle
     output qptr_t                   read_index_o,
-    output addr_t                   read_base_o      // upper half valid with read_valid_o only
+    output addr_t                   read_base_o
 );
 
   localparam int unsigned IdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -159,14 +159,6 @@ module mo_sqf_wrr
   end
 
   // READ STAGE
-  // The upper base half is not added to, so it is selected in the read stage from
-  // the registered grant. The base is configuration and holds between the two.
-  localparam int unsigned BaseSplit = AddrWidth / 2;
-
-  logic [NumQueues-1:0] read_grant_q;
-  logic [BaseSplit-1:0] read_base_low_q;
-  logic [AddrWidth-BaseSplit-1:0] read_base_high;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_o <= 1'b0;
@@ -177,27 +169,16 @@ module mo_sqf_wrr
 
   always_ff @(posedge clk_i) begin
     if (pick_o) begin
-      read_grant_q    <= grant;
-      read_index_o    <= '0;
-      read_base_low_q <= '0;
+      read_index_o <= '0;
+      read_base_o  <= '0;
       for (int unsigned n = 0; n < NumQueues; n++) begin
         if (grant[n]) begin
-          read_index_o    <= fetch_head_q[n];
-          read_base_low_q <= sq_cfg_i[n].base[BaseSplit-1:0];
+          read_index_o <= fetch_head_q[n];
+          read_base_o  <= sq_cfg_i[n].base;
         end
       end
     end
   end
-
-  always_comb begin
-    read_base_high = '0;
-    for (int unsigned n = 0; n < NumQueues; n++) begin
-      read_base_high = read_base_high
-                     | (sq_cfg_i[n].base[AddrWidth-1:BaseSplit] & {(AddrWidth - BaseSplit){read_grant_q[n]}});
-    end
-  end
-
-  assign read_base_o = {read_base_high, read_base_low_q};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -154,7 +154,7 @@ module mo_tx
   always_comb begin
     cmd_hdr = '0;
     cmd_hdr.task_tag = ctx_head.tag;
-    unique case (ctx_head.ctx.kind)
+    case (ctx_head.ctx.kind)
       DescQuery: begin
         cmd_hdr.upiu_type = UpiuQueryReq;
         cmd_hdr.func = ctx_head.ctx.query_func;
@@ -196,7 +196,10 @@ module mo_tx
   logic                          boundary;
   logic                          pick_dout;
   logic                          cmd_first_beat;
-  logic                          aborting_cur;
+  logic                          header_last;
+  logic                          prefer_dout;
+  logic                          hdr_load;
+  logic                          aborting_cur_q;
   logic                          drop;
   logic                          push_valid;
   logic                          push_ready;
@@ -206,15 +209,29 @@ module mo_tx
   logic                          link_cmd_done;
 
   assign cmd_first_beat = (state_q == TxHeader) && !is_dout_q && (beat_q == '0);
-  assign aborting_cur = aborting_i[cur_tag_q[TagIdxWidth-1:0]];
+  assign header_last = !is_dout_q && (beat_q == LastHeaderBeat);
+
+  // The abort lookup is registered to keep it off the beat path, so an abort is seen
+  // one cycle after it starts. A command whose abort starts in the cycle of its first
+  // beat then goes out, as one whose abort comes a cycle later would.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_cur_q <= 1'b0;
+    end else if (pick_cmd) begin
+      aborting_cur_q <= aborting_i[ctx_head.tag[TagIdxWidth-1:0]];
+    end else begin
+      aborting_cur_q <= aborting_i[cur_tag_q[TagIdxWidth-1:0]];
+    end
+  end
 
   // A dropped command and a finished one would share cmd_done, so the drop waits a cycle.
-  assign drop = cmd_first_beat && aborting_cur && !link_cmd_done;
+  assign drop = cmd_first_beat && aborting_cur_q && !link_cmd_done;
 
   // Data Out and commands take turns when both wait.
   assign boundary = (state_q == TxIdle) || packet_end;
-  assign pick_dout = boundary && dout_seg_valid_i && (!ctx_valid || !last_dout_q);
-  assign pick_cmd = boundary && ctx_valid && !pick_dout;
+  assign prefer_dout = dout_seg_valid_i && (!ctx_valid || !last_dout_q);
+  assign pick_dout = boundary && prefer_dout;
+  assign pick_cmd = boundary && ctx_valid && !prefer_dout;
   assign dout_seg_ready_o = pick_dout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,13 +255,18 @@ module mo_tx
     end
   end
 
+  // The header register is only read in TxHeader, so it loads the preferred header
+  // whenever it is not in use, and the wide load does not wait for the pick.
+  assign hdr_load = (state_q != TxHeader) || (header_last && push_ready);
+
   always_ff @(posedge clk_i) begin
+    if (hdr_load) begin
+      hdr_q <= prefer_dout ? dout_hdr : cmd_hdr;
+    end
     if (pick_cmd) begin
-      hdr_q <= cmd_hdr;
       cur_tag_q <= ctx_head.tag;
     end else if (pick_dout) begin
-      hdr_q <= dout_hdr;
-      cur_tag_q <= dout_seg_i.tag;
+      cur_tag_q   <= dout_seg_i.tag;
       keep_last_q <= (dout_seg_i.length[2:0] == '0) ? '1 : ~(8'hff << dout_seg_i.length[2:0]);
     end
   end
@@ -254,14 +276,14 @@ module mo_tx
     push_valid = 1'b0;
     push_beat = '0;
     push_beat.tag = cur_tag_q;
-    unique case (state_q)
+    case (state_q)
       TxHeader: begin
-        push_valid = !(cmd_first_beat && aborting_cur);
+        push_valid = !(cmd_first_beat && aborting_cur_q);
         push_beat.beat.data = hdr_q[LinkDataWidth*beat_q+:LinkDataWidth];
         push_beat.beat.keep = '1;
-        push_beat.beat.last = !is_dout_q && (beat_q == LastHeaderBeat);
+        push_beat.beat.last = header_last;
         push_beat.cmd_first = cmd_first_beat;
-        push_beat.cmd_last = !is_dout_q && (beat_q == LastHeaderBeat);
+        push_beat.cmd_last = header_last;
       end
       TxData: begin
         push_valid = dout_beat_valid_i;
@@ -274,7 +296,11 @@ module mo_tx
   end
 
   assign push_fire = push_valid && push_ready;
-  assign packet_end = push_fire && push_beat.beat.last;
+  // The abort check can only hold back the first header beat, never a last one, so
+  // the packet end is decoded without it to keep the tag lookup off the next pick.
+  assign packet_end = push_ready && (((state_q == TxHeader) && header_last)
+                                     || ((state_q == TxData) && dout_beat_valid_i
+                                         && dout_beat_i.last));
   assign dout_beat_ready_o = (state_q == TxData) && push_ready;
 
   // LINK OUTPUT REGISTER
@@ -350,6 +376,10 @@ module mo_tx
   ));
   one_pick_a :
   assert property (!(pick_cmd && pick_dout));
+  header_loaded_a :
+  assert property (pick_cmd || pick_dout |-> hdr_load);
+  packet_end_a :
+  assert property (packet_end == (push_fire && push_beat.beat.last));
   drop_only_first_a :
   assert property (drop |-> cmd_first_beat && !push_fire);
 `endif
