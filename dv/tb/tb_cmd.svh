@@ -1,0 +1,45 @@
+class tb_cmd;
+  int serial;
+  tb_desc desc;
+  int sq;
+  int cq;
+  int slot;
+  longint unsigned position;                 // slot counted from the queue's start, without wrapping
+  tb_sg_entry entries[$];
+
+  // DEVICE PLAN
+  plan_e plan = PlanGood;
+  int unsigned partial_bytes;                // Data In or Data Out moved before a CHECK CONDITION
+
+  // EXPECTED OUTCOME
+  bit not_sent;                              // stopped by the descriptor checks
+  bit [7:0] expected_error;
+  bit [7:0] write_data[$];                   // bytes of the scatter list in transfer order
+
+  // DEVICE RECORD
+  int unsigned times_sent;
+  tb_upiu answer;
+  bit [7:0] read_data[$];                    // Data In payload in offset order
+  int unsigned data_out_bytes;
+  int unsigned expected_transfer;
+
+  bit completed;
+
+  function bit [7:0] opcode();
+    return desc.opaque[0];
+  endfunction
+
+  function int unsigned lba();
+    return {desc.opaque[2], desc.opaque[3], desc.opaque[4], desc.opaque[5]};
+  endfunction
+
+  function int unsigned blocks();
+    return {16'h0000, desc.opaque[7], desc.opaque[8]};
+  endfunction
+
+  function string describe();
+    return $sformatf("cmd 0x%04x (serial %0d) sq %0d slot %0d op 0x%02x lun 0x%02x dir %0d len %0d lba %0d plan %s entries %0d",
+                     desc.command_id, serial, sq, slot, opcode(), desc.lun, desc.direction,
+                     desc.expected_length, lba(), plan.name(), entries.size());
+  endfunction
+endclass

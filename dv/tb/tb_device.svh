@@ -1,0 +1,326 @@
+class tb_device;
+  // SETTINGS
+  int unsigned block_bytes = 4096;
+  int unsigned din_segment = 32768;
+  int unsigned grant_sizes[$];
+  int unsigned dout_segment = 8192;          // engine's effective DOUT_SEG
+  int unsigned grant_limit = 4;              // engine's effective GRANT_LIMIT
+  int unsigned tag_limit = 256;              // engine's effective TAG_LIMIT
+  int unsigned first_delay_min = 20;
+  int unsigned first_delay_max = 200;
+  int unsigned packet_gap_max = 20;
+
+  tb_upiu out_q[$];
+  tb_dev_task live[int];
+  tb_cmd plans[int];
+  local bit [7:0] storage[longint unsigned];
+  tb_rng rng;
+  longint unsigned now;
+
+  // STATISTICS
+  int unsigned commands_seen;
+  int unsigned most_live;
+  int unsigned data_out_packets;
+  int unsigned data_in_packets;
+  int unsigned rtt_packets;
+
+  function new(tb_rng rng);
+    this.rng = rng;
+    grant_sizes = '{24576, 32768, 8192};
+  endfunction
+
+  function void reset();
+    out_q.delete();
+    live.delete();
+  endfunction
+
+  function void register(tb_cmd cmd);
+    plans[cmd.serial] = cmd;
+  endfunction
+
+  // STORAGE
+  static function bit [7:0] initial_byte(bit [7:0] lun, longint unsigned address);
+    bit [63:0] hash = ({lun, address[55:0]} + 64'h1234_5678) * 64'hC2B2_AE3D_27D4_EB4F;
+    return hash[60:53];
+  endfunction
+
+  function bit [7:0] read_storage(bit [7:0] lun, longint unsigned address);
+    longint unsigned key = {lun, address[55:0]};
+    if (storage.exists(key)) return storage[key];
+    return initial_byte(lun, address);
+  endfunction
+
+  function void write_storage(bit [7:0] lun, longint unsigned address, bit [7:0] value);
+    storage[{lun, address[55:0]}] = value;
+  endfunction
+
+  // FROM THE HOST
+  function void host_packet(tb_upiu upiu);
+    case (upiu.kind())
+      TypeCommand: accept_command(upiu);
+      TypeDataOut: accept_data_out(upiu);
+      default: tb_log::error($sformatf("device: unexpected UPIU from host: %s", upiu.describe()));
+    endcase
+  endfunction
+
+  local function void accept_command(tb_upiu upiu);
+    tb_cmd cmd;
+    tb_dev_task task_state;
+    int serial;
+    bit [7:0] expected_flags;
+
+    serial = int'(upiu.get32(HeaderBytes - 4));
+    if (!plans.exists(serial)) begin
+      tb_log::error($sformatf("device: Command with unknown CDB serial %0d: %s", serial, upiu.describe()));
+      return;
+    end
+    cmd = plans[serial];
+    cmd.times_sent++;
+    commands_seen++;
+    tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
+    tb_log::check(!cmd.not_sent, $sformatf("device: %s should have failed the descriptor checks", cmd.describe()));
+
+    // Header fields
+    expected_flags = cmd.desc.direction == DirRead ? 8'h01 : cmd.desc.direction == DirWrite ? 8'h02 : 8'h00;
+    tb_log::check(upiu.bytes.size() == HeaderBytes, $sformatf("device: Command is %0d bytes", upiu.bytes.size()));
+    tb_log::check(upiu.flags() == expected_flags, $sformatf("device: Command flags 0x%02x, expected 0x%02x for %s", upiu.flags(), expected_flags, cmd.describe()));
+    tb_log::check(upiu.lun() == cmd.desc.lun, $sformatf("device: Command LUN 0x%02x for %s", upiu.lun(), cmd.describe()));
+    tb_log::check(upiu.segment_length() == 0, $sformatf("device: Command data segment length %0d", upiu.segment_length()));
+    tb_log::check(upiu.word1() == cmd.desc.expected_length, $sformatf("device: Command expected length %0d for %s", upiu.word1(), cmd.describe()));
+    tb_log::check(upiu.zero_bytes(4, 7), $sformatf("device: Command unused bytes 4 to 7 not zero: %s", upiu.describe()));
+    for (int i = 0; i < 16; i++)
+      tb_log::check(upiu.get8(16 + i) == cmd.desc.opaque[i], $sformatf("device: CDB byte %0d is 0x%02x, expected 0x%02x", i, upiu.get8(16 + i), cmd.desc.opaque[i]));
+
+    // Tag rules
+    if (live.exists(int'(upiu.tag()))) begin
+      tb_log::error($sformatf("device: tag %0d reused while live, %s", upiu.tag(), cmd.describe()));
+      return;
+    end
+    tb_log::check(live.num() < tag_limit, $sformatf("device: %0d tags live with a limit of %0d", live.num() + 1, tag_limit));
+
+    task_state = new();
+    task_state.cmd = cmd;
+    task_state.tag = upiu.tag();
+    task_state.lun = upiu.lun();
+    task_state.direction = cmd.desc.direction;
+    task_state.ready_cycle = now + longint'(rng.range(first_delay_min, first_delay_max));
+    plan_answer(task_state);
+    live[int'(task_state.tag)] = task_state;
+    if (live.num() > most_live) most_live = live.num();
+    tb_log::note($sformatf("device: tag %0d %s", task_state.tag, cmd.describe()));
+  endfunction
+
+  // Decides how much data moves and builds the answer, following the
+  // command's plan and the usual SCSI meaning of the CDB.
+  local function void plan_answer(tb_dev_task task_state);
+    tb_cmd cmd = task_state.cmd;
+    int unsigned expected = cmd.desc.expected_length;
+    int unsigned asked = 0;
+    bit [7:0] status = ScsiGood;
+    bit [7:0] sense_key = 8'h00;
+    bit [7:0] sense_code = 8'h00;
+    bit has_data = 1'b0;
+    tb_upiu answer;
+    bit [7:0] payload[$];
+    bit [7:0] flags = 8'h00;
+    int unsigned residual = 0;
+
+    case (cmd.opcode())
+      OpRead10, OpWrite10: begin
+        asked = cmd.blocks() * block_bytes;
+        has_data = 1'b1;
+      end
+      OpTestUnitReady, OpVerify10: asked = 0;
+      default: begin
+        status = ScsiCheckCondition;
+        sense_key = SenseIllegalRequest;
+        sense_code = 8'h20;
+      end
+    endcase
+
+    if (task_state.lun[LunWlunBit] && cmd.opcode() != OpTestUnitReady) begin
+      status = ScsiCheckCondition;
+      sense_key = SenseIllegalRequest;
+      sense_code = 8'h25;
+      has_data = 1'b0;
+    end
+
+    task_state.transfer = has_data ? (asked < expected ? asked : expected) : 0;
+    if (status == ScsiGood) begin
+      case (cmd.plan)
+        PlanCheck: begin
+          status = ScsiCheckCondition;
+          sense_key = SenseMediumError;
+          sense_code = 8'h11;
+          task_state.transfer = cmd.partial_bytes < task_state.transfer ? cmd.partial_bytes : task_state.transfer;
+        end
+        PlanBusy: begin
+          status = ScsiBusy;
+          task_state.transfer = 0;
+        end
+        default: ;
+      endcase
+    end
+    cmd.expected_transfer = task_state.transfer;
+
+    if (cmd.plan == PlanReject) begin
+      task_state.transfer = 0;
+      cmd.expected_transfer = 0;
+      answer = tb_upiu::make(TypeReject, 8'h00, task_state.lun, task_state.tag);
+      answer.set_response(8'h01);
+      answer.bytes[16] = TypeCommand;
+      task_state.answer = answer;
+      return;
+    end
+
+    if (status == ScsiGood && has_data) begin
+      if (asked < expected) begin
+        flags = FlagUnderflow;
+        residual = expected - asked;
+      end else if (asked > expected) begin
+        flags = FlagOverflow;
+        residual = asked - expected;
+      end
+    end else if (status != ScsiGood && expected > task_state.transfer) begin
+      flags = FlagUnderflow;
+      residual = expected - task_state.transfer;
+    end
+
+    answer = tb_upiu::make(TypeResponse, flags, task_state.lun, task_state.tag);
+    answer.set_response(8'h00);
+    answer.set_status(status);
+    answer.set_word1(residual);
+    if (status == ScsiCheckCondition) begin
+      // Sense length, then fixed-format sense data
+      payload = '{8'h00, 8'd18, 8'h70, 8'h00, sense_key, 8'h00, 8'h00, 8'h00, 8'h00, 8'd10,
+                  8'h00, 8'h00, 8'h00, 8'h00, sense_code, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00};
+      payload[4] = sense_key;
+      payload[14] = sense_code;
+      payload[15] = 8'(cmd.serial);
+      answer.set_data(payload);
+    end
+    task_state.answer = answer;
+  endfunction
+
+  local function void accept_data_out(tb_upiu upiu);
+    tb_dev_task task_state;
+    tb_cmd cmd;
+    int unsigned offset = upiu.word2();
+    int unsigned length = upiu.segment_length();
+    int unsigned grant_left;
+    int unsigned expected_length;
+    longint unsigned base;
+
+    data_out_packets++;
+    if (!live.exists(int'(upiu.tag()))) begin
+      tb_log::error($sformatf("device: Data Out for tag %0d that is not live: %s", upiu.tag(), upiu.describe()));
+      return;
+    end
+    task_state = live[int'(upiu.tag())];
+    cmd = task_state.cmd;
+    if (task_state.direction != DirWrite) begin
+      tb_log::error($sformatf("device: Data Out for a non-write tag %0d, %s", upiu.tag(), cmd.describe()));
+      return;
+    end
+    tb_log::check(upiu.lun() == task_state.lun, $sformatf("device: Data Out LUN 0x%02x, RTT LUN 0x%02x", upiu.lun(), task_state.lun));
+    tb_log::check(upiu.flags() == 8'h00 && upiu.zero_bytes(4, 7) && upiu.zero_bytes(12, 15) && upiu.zero_bytes(20, 31),
+                  $sformatf("device: Data Out unused fields not zero: %s", upiu.describe()));
+    tb_log::check(upiu.data_bytes() == length, $sformatf("device: Data Out carries %0d bytes, header says %0d", upiu.data_bytes(), length));
+    if (task_state.grant_end.size() == 0) begin
+      tb_log::error($sformatf("device: Data Out outside any grant, tag %0d offset %0d length %0d", upiu.tag(), offset, length));
+      return;
+    end
+    if (offset != task_state.received) begin
+      tb_log::error($sformatf("device: Data Out tag %0d at offset %0d, expected %0d", upiu.tag(), offset, task_state.received));
+      return;
+    end
+    grant_left = task_state.grant_end[0] - offset;
+    expected_length = grant_left < dout_segment ? grant_left : dout_segment;
+    if (length == 0 || length > grant_left) begin
+      tb_log::error($sformatf("device: Data Out tag %0d offset %0d length %0d outside the grant ending at %0d",
+                              upiu.tag(), offset, length, task_state.grant_end[0]));
+      return;
+    end
+    tb_log::check(length == expected_length, $sformatf("device: Data Out tag %0d offset %0d is %0d bytes, expected %0d (segment %0d)",
+                                                       upiu.tag(), offset, length, expected_length, dout_segment));
+
+    base = longint'(cmd.lba()) * longint'(block_bytes);
+    for (int i = 0; i < int'(length); i++) begin
+      bit [7:0] value = upiu.data(i);
+      int unsigned position = offset + i;
+      if (position < cmd.write_data.size() && value != cmd.write_data[position]) begin
+        tb_log::error($sformatf("device: Data Out tag %0d byte %0d is 0x%02x, expected 0x%02x, %s",
+                                upiu.tag(), position, value, cmd.write_data[position], cmd.describe()));
+        break;
+      end
+      write_storage(task_state.lun, base + longint'(position), value);
+    end
+    task_state.received += length;
+    cmd.data_out_bytes = task_state.received;
+    if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
+  endfunction
+
+  // TO THE HOST
+  // Called once a cycle. A new packet is prepared only while fewer than two
+  // wait, so tags interleave on the link instead of queueing up in order.
+  function void tick(longint unsigned cycle);
+    int candidates[$];
+    now = cycle;
+    if (out_q.size() >= 2) return;
+    foreach (live[tag]) if (can_send(live[tag])) candidates.push_back(tag);
+    if (candidates.size() == 0) return;
+    send_next(live[candidates[rng.range(0, candidates.size() - 1)]]);
+  endfunction
+
+  local function bit can_send(tb_dev_task task_state);
+    if (task_state.answer_queued || task_state.ready_cycle > now) return 1'b0;
+    if (task_state.direction == DirWrite && task_state.received < task_state.transfer)
+      return task_state.granted < task_state.transfer && task_state.grant_end.size() < grant_limit;
+    return 1'b1;
+  endfunction
+
+  local function void send_next(tb_dev_task task_state);
+    tb_upiu upiu;
+    tb_cmd cmd = task_state.cmd;
+    task_state.ready_cycle = now + longint'(rng.range(0, packet_gap_max));
+
+    if (task_state.direction == DirRead && task_state.sent < task_state.transfer) begin
+      int unsigned length = task_state.transfer - task_state.sent;
+      longint unsigned base = longint'(cmd.lba()) * longint'(block_bytes) + longint'(task_state.sent);
+      bit [7:0] payload[$];
+      if (length > din_segment) length = din_segment;
+      for (int i = 0; i < int'(length); i++) begin
+        bit [7:0] value = read_storage(task_state.lun, base + longint'(i));
+        payload.push_back(value);
+        cmd.read_data.push_back(value);
+      end
+      upiu = tb_upiu::make(TypeDataIn, 8'h00, task_state.lun, task_state.tag);
+      upiu.set_word2(task_state.sent);
+      upiu.set_data(payload);
+      task_state.sent += length;
+      data_in_packets++;
+    end else if (task_state.direction == DirWrite && task_state.received < task_state.transfer) begin
+      int unsigned length = grant_sizes[task_state.grant_index % grant_sizes.size()];
+      task_state.grant_index++;
+      if (length > task_state.transfer - task_state.granted) length = task_state.transfer - task_state.granted;
+      upiu = tb_upiu::make(TypeRtt, 8'h00, task_state.lun, task_state.tag);
+      upiu.set_word2(task_state.granted);
+      upiu.set_word3(length);
+      task_state.granted += length;
+      task_state.grant_end.push_back(task_state.granted);
+      rtt_packets++;
+    end else begin
+      upiu = task_state.answer;
+      task_state.answer_queued = 1'b1;
+      cmd.answer = upiu;
+    end
+    out_q.push_back(upiu);
+  endfunction
+
+  // The tag is free for reuse once its answer has left the link model.
+  function void packet_sent(tb_upiu upiu);
+    int tag = int'(upiu.tag());
+    if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject) && live.exists(tag) && live[tag].answer == upiu)
+      live.delete(tag);
+  endfunction
+endclass

@@ -1,0 +1,75 @@
+module tb_link_source (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  output logic [63:0] data_o,
+  output logic [7:0]  keep_o,
+  output logic        last_o,
+  output logic        valid_o,
+  input  logic        ready_i
+);
+  import tb_top_pkg::*;
+
+  tb_rng rng;
+  tb_upiu packet;
+  int unsigned beat;
+  longint unsigned cycle;
+
+  // STATISTICS
+  longint unsigned valid_cycles;
+  longint unsigned stalled_cycles;
+
+  function automatic int unsigned beats(tb_upiu upiu);
+    return (upiu.bytes.size() + 7) / 8;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+      data_o <= '0;
+      keep_o <= '0;
+      last_o <= 1'b0;
+      packet = null;
+      if (g_device != null) g_device.reset();
+    end else begin
+      cycle++;
+      if (rng == null) rng = new(g_cfg.seed, 31);
+      if ($isunknown(ready_i)) tb_log::error("link rx: ready is unknown");
+
+      if (valid_o) begin
+        valid_cycles++;
+        if (!ready_i) stalled_cycles++;
+      end
+      if (valid_o && ready_i) begin
+        beat++;
+        if (beat == beats(packet)) begin
+          g_device.packet_sent(packet);
+          packet = null;
+        end
+      end
+
+      g_device.tick(cycle);
+      if (packet == null && g_device.out_q.size() > 0) begin
+        packet = g_device.out_q.pop_front();
+        beat = 0;
+      end
+
+      if (!(valid_o && !ready_i)) begin
+        if (packet != null && !rng.chance(g_cfg.rx_gap_percent)) begin
+          int unsigned total;
+          int unsigned tail;
+          logic [63:0] data;
+          total = beats(packet);
+          tail = packet.bytes.size() % 8;
+          data = '0;
+          for (int i = 0; i < 8; i++) data[8*i +: 8] = packet.get8(int'(beat) * 8 + i);
+          data_o <= data;
+          keep_o <= (beat + 1 == total && tail != 0) ? 8'((16'h1 << tail) - 16'h1) : 8'hFF;
+          last_o <= beat + 1 == total;
+          valid_o <= 1'b1;
+        end else begin
+          valid_o <= 1'b0;
+        end
+      end
+    end
+  end
+endmodule

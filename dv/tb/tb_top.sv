@@ -1,0 +1,145 @@
+module tb_top;
+  import tb_top_pkg::*;
+
+  localparam mo_pkg::mo_cfg_t Cfg = mo_pkg::MoDefaultCfg;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  tb_ctl_if ctl (.clk(clk));
+
+  mo_pkg::axi_req_t axi_req;
+  mo_pkg::axi_rsp_t axi_rsp;
+  logic [63:0] tx_data;
+  logic [7:0] tx_keep;
+  logic tx_last;
+  logic tx_valid;
+  logic tx_ready;
+  logic [63:0] rx_data;
+  logic [7:0] rx_keep;
+  logic rx_last;
+  logic rx_valid;
+  logic rx_ready;
+  logic [Cfg.NumQueues-1:0] irq;
+
+  assign rst_n = ctl.rst_n;
+  assign ctl.irq = MaxQueues'(irq);
+
+  // CLOCK
+  always #5 clk = ~clk;
+
+  // DESIGN UNDER TEST
+  mo_ufshc #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .axil_req_i(ctl.axil_req),
+    .axil_rsp_o(ctl.axil_rsp),
+    .axi_req_o(axi_req),
+    .axi_rsp_i(axi_rsp),
+    .irq_o(irq),
+    .link_tx_data_o(tx_data),
+    .link_tx_keep_o(tx_keep),
+    .link_tx_last_o(tx_last),
+    .link_tx_valid_o(tx_valid),
+    .link_tx_ready_i(tx_ready),
+    .link_rx_data_i(rx_data),
+    .link_rx_keep_i(rx_keep),
+    .link_rx_last_i(rx_last),
+    .link_rx_valid_i(rx_valid),
+    .link_rx_ready_o(rx_ready)
+  );
+
+  // MODELS
+  tb_axi_mem u_mem (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .req_i(axi_req),
+    .rsp_o(axi_rsp)
+  );
+
+  tb_link_sink u_sink (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .data_i(tx_data),
+    .keep_i(tx_keep),
+    .last_i(tx_last),
+    .valid_i(tx_valid),
+    .ready_o(tx_ready)
+  );
+
+  tb_link_source u_source (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .data_o(rx_data),
+    .keep_o(rx_keep),
+    .last_o(rx_last),
+    .valid_o(rx_valid),
+    .ready_i(rx_ready)
+  );
+
+  // RESET AND INTERRUPT CHECKS
+  // While reset is low no port may offer or accept a transfer.
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if (ctl.axil_rsp.aw_ready !== 1'b0 || ctl.axil_rsp.w_ready !== 1'b0 || ctl.axil_rsp.b_valid !== 1'b0
+          || ctl.axil_rsp.ar_ready !== 1'b0 || ctl.axil_rsp.r_valid !== 1'b0)
+        tb_log::error("reset: register port offers a transfer while in reset");
+      if (axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.ar_valid !== 1'b0
+          || axi_req.b_ready !== 1'b0 || axi_req.r_ready !== 1'b0)
+        tb_log::error("reset: memory port offers a transfer while in reset");
+      if (tx_valid !== 1'b0 || rx_ready !== 1'b0) tb_log::error("reset: link port offers a transfer while in reset");
+      if (irq !== '0) tb_log::error("reset: interrupt high while in reset");
+    end else if (rst_n === 1'b1) begin
+      if ($isunknown(irq)) tb_log::error("irq: unknown interrupt output");
+      else if ((MaxQueues'(irq) & ~g_irq_allowed) != '0)
+        tb_log::error($sformatf("irq: interrupt 0x%08x on a CQ without IRQ_ENABLE", irq));
+    end
+  end
+
+  // WATCHDOG
+  tb_tests tests;
+  longint unsigned cycles;
+  always @(posedge clk) begin
+    cycles++;
+    if (g_cfg != null && cycles > g_cfg.watchdog_cycles) begin
+      if (tests != null) tests.report_open();
+      tb_log::error($sformatf("watchdog: test still running after %0d cycles", cycles));
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // TEST SELECTION
+  initial begin
+    string name;
+    longint unsigned seed;
+    longint unsigned limit;
+
+    ctl.rst_n = 1'b1;
+    ctl.axil_req = '0;
+    if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST given");
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    tb_log::verbose = $test$plusargs("VERBOSE");
+    g_cfg = new(seed);
+    if (name == "rw_random" || name == "rw_one_queue") g_cfg.watchdog_cycles = 3_000_000;
+    if ($value$plusargs("WATCHDOG=%d", limit)) g_cfg.watchdog_cycles = limit;
+    tests = new(ctl, seed);
+    $display("test %s seed %0d", name, seed);
+
+    if (!$value$plusargs("RESET_CYCLES=%d", limit)) limit = 10;
+    #1 ctl.rst_n = 1'b0;
+    repeat (limit) @(posedge clk);
+    @(negedge clk);
+    ctl.rst_n = 1'b1;
+
+    tests.run(name);
+
+    $display("cycles %0d, AXI read beats %0d, write beats %0d, rx stalled %0d of %0d valid cycles",
+             cycles, u_mem.read_beats, u_mem.write_beats, u_source.stalled_cycles, u_source.valid_cycles);
+    if (tb_log::errors != 0) $fatal(1, "%0d errors", tb_log::errors);
+    if (tb_log::checks == 0) $fatal(1, "test %s made no checks", name);
+    $display("TEST PASSED %s", name);
+    $finish;
+  end
+endmodule
