@@ -258,7 +258,8 @@ A submission queue entry is 64 bytes at SQ base + index x 64.
 
 The engine checks each descriptor before it reaches the link. The first
 failing check in this order gives the error code, and the command completes
-with that code and response 0x83 without any UPIU being sent:
+with that code and response 0x83 without any UPIU being sent. These failures
+are reported in the completion entry only, not in the error log:
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +297,7 @@ Completion entry
 ----------------
 
 A completion entry is 16 bytes, written as one AXI beat at CQ base + tail x
-16.
+16. Reserved fields are written as zero.
 
 .. list-table::
    :header-rows: 1
@@ -327,7 +328,8 @@ A completion entry is 16 bytes, written as one AXI beat at CQ base + tail x
      - first error recorded on the command, 0 for none
    * - 9
      - flags
-     - overflow (bit 2) and underflow (bit 3) as in the device's header
+     - overflow (bit 2) and underflow (bit 3) as in the device's header,
+       other bits 0
    * - 10 to 11
      - reserved
      -
@@ -542,7 +544,9 @@ at 0x2000 + 0x40 x n.
      - 0x00010000
 
 The base, size and CQ number of a queue take writes only while the queue is
-disabled. A CQ number at or above the number of queues is ignored. Entry
+disabled, so a single SQ_CTRL write that sets ENABLE and the CQ number takes
+the CQ number when the queue was disabled before the write. Registers with a
+clamped or rounded field read back the stored value. A CQ number at or above the number of queues is ignored. Entry
 writes already issued when a CQ is disabled still land, so software waits for
 STATUS.IDLE before reusing the ring's memory. While a queue is disabled its tail, heads and phase are held at
 their reset values (phase 1) and doorbell writes are ignored, so enabling a
@@ -619,7 +623,9 @@ A CQ's interrupt is raised when the entries written since the last CQ_HEAD
 write reach COUNT, or when TIMER is nonzero and TIMER x 16 cycles have passed
 since the first such entry. It is raised only after the entry's own write has
 been acknowledged, and ``irq_o`` shows it while IRQ_ENABLE is set. A write to
-CQ_HEAD clears it, along with the count and the timer.
+CQ_HEAD clears it, along with the count and the timer. An entry written just
+before the head write is then not counted, so software checks the queue again
+after every CQ_HEAD write.
 
 AXI manager
 -----------
@@ -627,7 +633,8 @@ AXI manager
 The manager issues INCR bursts of 16-byte beats, at most 256 bytes long, that
 never cross a 4 KiB boundary. It keeps at most 16 reads and 16 writes
 outstanding, uses any of the 16 IDs, accepts read data of different IDs out of
-order and interleaved, and keeps ``r_ready`` and ``b_ready`` high. Write
+order and interleaved, and keeps ``r_ready`` and ``b_ready`` high from the
+second cycle after reset. Write
 strobes mark the bytes written, and a W beat may be offered before its AW
 has been accepted. Reads of partial beats read the whole beat.
 A completion entry is written only after every data and response buffer write
