@@ -318,7 +318,7 @@ class tb_tests;
     cmds.push_back(host.write10(0, 8'h01, take_lba(3), 3, 40));
     foreach (cmds[i]) host.submit(cmds[i], i == cmds.size() - 1);
 
-    // The specification does not say whether failed checks are logged.
+    // Failed checks may or may not be logged, so the count is left out.
     log_count_unknown = 1'b1;
     finish(200000);
     drain_log();
