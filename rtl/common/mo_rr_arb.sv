@@ -12,31 +12,39 @@ module mo_rr_arb #(
     output logic [IdxWidth-1:0] grant_idx_o
 );
 
-  // Requests at or above the mask's lowest set bit go first.
-  logic [NumReq-1:0] mask_q;
-  logic [NumReq-1:0] masked_req;
-  logic [NumReq-1:0] masked_grant;
-  logic [NumReq-1:0] plain_grant;
-  logic [NumReq-1:0] above_grant;
+  // Bit i of the result is set when any bit below i is set. The OR runs as a
+  // log-depth prefix tree, so wide arbiters do not ripple.
+  function automatic logic [2*NumReq-1:0] below_any(input logic [2*NumReq-1:0] bits);
+    logic [2*NumReq-1:0] acc;
+    acc = '0;
+    for (int unsigned i = 1; i < 2 * NumReq; i++) begin
+      acc[i] = bits[i-1];
+    end
+    for (int unsigned span = 1; span < 2 * NumReq; span = span * 2) begin
+      acc = acc | (acc << span);
+    end
+    return acc;
+  endfunction
 
-  assign masked_req = req_i & mask_q;
+  // Masked requests sit below a second copy of all requests, so the lowest set
+  // bit of the double-width vector is the grant and no wide select is needed.
+  logic [  NumReq-1:0] mask_q;
+  logic [2*NumReq-1:0] both_req;
+  logic [2*NumReq-1:0] both_below;
+  logic [2*NumReq-1:0] both_grant;
+  // The pointer reads only the lower half of the shared prefix function.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2*NumReq-1:0] grant_below;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [  NumReq-1:0] above_grant;
+
+  assign both_req   = {req_i, req_i & mask_q};
   assign valid_o    = |req_i;
 
   // LOWEST SET BIT
-  always_comb begin
-    masked_grant = '0;
-    plain_grant  = '0;
-    for (int unsigned i = 0; i < NumReq; i++) begin
-      if (masked_req[i] && masked_grant == '0) begin
-        masked_grant[i] = 1'b1;
-      end
-      if (req_i[i] && plain_grant == '0) begin
-        plain_grant[i] = 1'b1;
-      end
-    end
-  end
-
-  assign grant_o = (masked_req != '0) ? masked_grant : plain_grant;
+  assign both_below = below_any(both_req);
+  assign both_grant = both_req & ~both_below;
+  assign grant_o    = both_grant[NumReq-1:0] | both_grant[2*NumReq-1:NumReq];
 
   // INDEX ENCODE
   always_comb begin
@@ -49,12 +57,9 @@ module mo_rr_arb #(
   end
 
   // POINTER
-  always_comb begin
-    above_grant = '0;
-    for (int unsigned i = 1; i < NumReq; i++) begin
-      above_grant[i] = above_grant[i-1] | grant_o[i-1];
-    end
-  end
+  // The grant is one-hot, so the bits above it are those with the grant below them.
+  assign grant_below = below_any({NumReq'(0), grant_o});
+  assign above_grant = grant_below[NumReq-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,6 +84,8 @@ module mo_rr_arb #(
   assert property ((grant_o & ~req_i) == '0);
   grant_index_a :
   assert property (valid_o |-> grant_o[grant_idx_o]);
+  mask_step_a :
+  assert property (accept_i && valid_o |=> mask_q == $past(above_grant));
 `endif
 
 endmodule

@@ -122,10 +122,7 @@ module mo_dma
   logic                                          wbeat_ready;
   wr_beat_t                                      wbeat;
   logic                                          wr_done_valid;
-  // Only the low tag bits index the busy counts in small configurations.
-  // verilator lint_off UNUSEDSIGNAL
   tag_t                                          wr_done_tag;
-  // verilator lint_on UNUSEDSIGNAL
 
   logic        [        1:0]                     rel_valid;
   logic        [        1:0]                     rel_ready;
@@ -143,15 +140,9 @@ module mo_dma
   logic                                          din_chunk_ready;
   chunk_t                                        din_chunk;
   logic                                          din_made_valid;
-  // Only the low tag bits index the busy counts in small configurations.
-  // verilator lint_off UNUSEDSIGNAL
   tag_t                                          din_made_tag;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                          din_done_valid;
-  // Only the low tag bits index the busy counts in small configurations.
-  // verilator lint_off UNUSEDSIGNAL
   tag_t                                          din_done_tag;
-  // verilator lint_on UNUSEDSIGNAL
   logic                                          dout_creq_valid;
   logic                                          dout_creq_ready;
   cursor_req_t                                   dout_creq;
@@ -400,8 +391,12 @@ module mo_dma
 
   // DEAD AND REPORTED FLAGS
   logic                          err_any;
+  // The one-hot grant picks the source, so the index is not used.
+  // verilator lint_off UNUSEDSIGNAL
   logic     [$clog2(NumErr)-1:0] err_idx;
+  // verilator lint_on UNUSEDSIGNAL
   dma_err_t                      err_pick;
+  logic     [        NumErr-1:0] src_reported;
   logic                          err_out_q;
   dma_err_t                      err_out;
 
@@ -439,14 +434,24 @@ module mo_dma
       .grant_idx_o(err_idx)
   );
 
-  assign err_pick = err_src[err_idx];
+  // Each source looks up its own reported flag while the arbiter picks, so the
+  // flag read does not wait for the picked tag.
+  always_comb begin
+    err_pick = '0;
+    for (int s = 0; s < NumErr; s++) begin
+      src_reported[s] = reported_q[TagIdxWidth'(err_src[s].tag)];
+      if (err_gnt[s]) begin
+        err_pick = dma_err_t'(err_pick | err_src[s]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_out_q <= 1'b0;
       err_out   <= '0;
     end else begin
-      err_out_q <= err_any && !reported_q[TagIdxWidth'(err_pick.tag)];
+      err_out_q <= |(err_gnt & ~src_reported);
       if (err_any) begin
         err_out <= err_pick;
       end
@@ -465,10 +470,40 @@ module mo_dma
   // BUSY COUNTS
   // Each Data In packet counts from its header until its cursor pass ends, and
   // each burst from its chunk until its acknowledgement.
-  logic [BusyWidth-1:0] busy_q   [NumTags];
+  logic [BusyWidth-1:0] busy_q        [NumTags];
   logic                 hdr_fire;
+  logic                 made_q;
+  logic                 done_q;
+  logic                 wr_done_q;
+  // Only the low tag bits index the busy counts in small configurations.
+  // verilator lint_off UNUSEDSIGNAL
+  tag_t                 made_tag_q;
+  tag_t                 done_tag_q;
+  tag_t                 wr_done_tag_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign hdr_fire = din_hdr_valid_i && din_hdr_ready_o;
+
+  // Cursor and write events reach the counts a cycle late. The header count is
+  // taken at once and covers the pass until its own done event, so a count
+  // never reads zero early and busy only stays up a cycle longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      made_q        <= 1'b0;
+      made_tag_q    <= '0;
+      done_q        <= 1'b0;
+      done_tag_q    <= '0;
+      wr_done_q     <= 1'b0;
+      wr_done_tag_q <= '0;
+    end else begin
+      made_q        <= din_made_valid;
+      made_tag_q    <= din_made_tag;
+      done_q        <= din_done_valid;
+      done_tag_q    <= din_done_tag;
+      wr_done_q     <= wr_done_valid;
+      wr_done_tag_q <= wr_done_tag;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,9 +515,9 @@ module mo_dma
         logic [1:0] inc;
         logic [1:0] dec;
         inc = 2'(hdr_fire && TagIdxWidth'(din_hdr_i.tag) == TagIdxWidth'(t))
-            + 2'(din_made_valid && TagIdxWidth'(din_made_tag) == TagIdxWidth'(t));
-        dec = 2'(din_done_valid && TagIdxWidth'(din_done_tag) == TagIdxWidth'(t))
-            + 2'(wr_done_valid && TagIdxWidth'(wr_done_tag) == TagIdxWidth'(t));
+            + 2'(made_q && TagIdxWidth'(made_tag_q) == TagIdxWidth'(t));
+        dec = 2'(done_q && TagIdxWidth'(done_tag_q) == TagIdxWidth'(t))
+            + 2'(wr_done_q && TagIdxWidth'(wr_done_tag_q) == TagIdxWidth'(t));
         busy_q[t] <= busy_q[t] + BusyWidth'(inc) - BusyWidth'(dec);
       end
     end

@@ -227,23 +227,53 @@ module mo_dma_axi_rd
   assign r_meta_end = r_valid_q && r_meta && r_q.last;
   assign r_data_end = r_valid_q && !r_meta && r_q.last;
 
+  // TABLE READS
+  // The reads cover only real IDs, so an index past the end reads zero.
+  meta_id_t        r_meta_entry;
+  logic      [1:0] r_meta_beat;
+  logic            r_meta_err;
+  read_row_t       r_data_base;
+  beat_idx_t       r_data_beat;
+
+  always_comb begin
+    r_meta_entry = '0;
+    r_meta_beat  = '0;
+    r_meta_err   = 1'b0;
+    for (int i = 0; i < MetaReadIds; i++) begin
+      if (r_meta_idx == MetaIdxWidth'(i)) begin
+        r_meta_entry = meta_q[i];
+        r_meta_beat  = meta_beat_q[i];
+        r_meta_err   = meta_err_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    r_data_base = '0;
+    r_data_beat = '0;
+    for (int i = 0; i < DataReadIds; i++) begin
+      if (r_data_idx == DataIdxWidth'(i)) begin
+        r_data_base = data_base_q[i];
+        r_data_beat = data_beat_q[i];
+      end
+    end
+  end
+
   // ROUTING
-  assign desc_rsp_valid_o = r_valid_q && r_meta && !meta_q[r_meta_idx].list;
-  assign desc_rsp_o.slot = meta_q[r_meta_idx].desc_slot;
-  assign desc_rsp_o.beat = meta_beat_q[r_meta_idx];
+  assign desc_rsp_valid_o = r_valid_q && r_meta && !r_meta_entry.list;
+  assign desc_rsp_o.slot = r_meta_entry.desc_slot;
+  assign desc_rsp_o.beat = r_meta_beat;
   assign desc_rsp_o.data = r_q.data;
   assign desc_rsp_o.err = r_err;
 
-  assign list_beat_valid_o = r_valid_q && r_meta && meta_q[r_meta_idx].list;
-  assign list_beat_o.tag = meta_q[r_meta_idx].tag;
-  assign list_beat_o.slot = {
-    meta_q[r_meta_idx].group, meta_q[r_meta_idx].first_slot + meta_beat_q[r_meta_idx]
-  };
+  assign list_beat_valid_o = r_valid_q && r_meta && r_meta_entry.list;
+  assign list_beat_o.tag = r_meta_entry.tag;
+  assign list_beat_o.slot = {r_meta_entry.group, r_meta_entry.first_slot + r_meta_beat};
   assign list_beat_o.err = r_err;
   assign list_beat_o.entry = entry_t'(r_q.data[EntryWidth-1:0]);
 
   assign data_beat_valid_o = r_valid_q && !r_meta;
-  assign data_beat_o.row = data_base_q[r_data_idx] + read_row_t'(data_beat_q[r_data_idx]);
+  assign data_beat_o.row = r_data_base + read_row_t'(r_data_beat);
   assign data_beat_o.data = r_q.data;
   assign data_beat_o.err = r_err;
 
@@ -265,8 +295,19 @@ module mo_dma_axi_rd
     end
   end
 
+  tag_t report_tag;
+
+  always_comb begin
+    report_tag = '0;
+    for (int i = 0; i < MetaReadIds; i++) begin
+      if (report_idx == MetaIdxWidth'(i)) begin
+        report_tag = meta_q[i].tag;
+      end
+    end
+  end
+
   assign err_valid_o = report_any;
-  assign err_o.tag   = meta_q[report_idx].tag;
+  assign err_o.tag   = report_tag;
   assign err_o.code  = ErrAxiList;
   assign err_o.info  = 16'(report_idx);
   assign report_fire = report_any && err_ready_i;
@@ -287,22 +328,36 @@ module mo_dma_axi_rd
     end
   end
 
+  // Only the tag and group fields of a released read are used.
+  // verilator lint_off UNUSEDSIGNAL
+  meta_id_t release_entry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    release_entry = '0;
+    for (int i = 0; i < MetaReadIds; i++) begin
+      if (release_idx == MetaIdxWidth'(i)) begin
+        release_entry = meta_q[i];
+      end
+    end
+  end
+
   // A clean list read ends on its last beat, and a failed one a cycle after its report.
-  assign list_ok_end = r_meta_end && meta_q[r_meta_idx].list && !(meta_err_q[r_meta_idx] || r_err);
+  assign list_ok_end = r_meta_end && r_meta_entry.list && !(r_meta_err || r_err);
 
   always_comb begin
     list_done_valid_o = 1'b0;
     list_done_o       = '0;
     if (list_ok_end) begin
       list_done_valid_o = 1'b1;
-      list_done_o.tag   = meta_q[r_meta_idx].tag;
-      list_done_o.group = meta_q[r_meta_idx].group;
-      list_done_o.first = meta_q[r_meta_idx].first;
+      list_done_o.tag   = r_meta_entry.tag;
+      list_done_o.group = r_meta_entry.group;
+      list_done_o.first = r_meta_entry.first;
     end else if (release_any) begin
       list_done_valid_o = 1'b1;
-      list_done_o.tag   = meta_q[release_idx].tag;
-      list_done_o.group = meta_q[release_idx].group;
-      list_done_o.first = meta_q[release_idx].first;
+      list_done_o.tag   = release_entry.tag;
+      list_done_o.group = release_entry.group;
+      list_done_o.first = release_entry.first;
       list_done_o.err   = 1'b1;
     end
   end
@@ -324,12 +379,12 @@ module mo_dma_axi_rd
         meta_err_q[meta_free_idx]  <= 1'b0;
       end
       if (r_valid_q && r_meta) begin
-        meta_beat_q[r_meta_idx] <= meta_beat_q[r_meta_idx] + 2'd1;
+        meta_beat_q[r_meta_idx] <= r_meta_beat + 2'd1;
         if (r_err) begin
           meta_err_q[r_meta_idx] <= 1'b1;
         end
         if (r_q.last) begin
-          if (meta_q[r_meta_idx].list && (meta_err_q[r_meta_idx] || r_err)) begin
+          if (r_meta_entry.list && (r_meta_err || r_err)) begin
             meta_report_q[r_meta_idx] <= 1'b1;
           end else begin
             meta_busy_q[r_meta_idx] <= 1'b0;
@@ -377,7 +432,7 @@ module mo_dma_axi_rd
         data_base_q[data_free_idx] <= data_req_i.base;
       end
       if (r_valid_q && !r_meta) begin
-        data_beat_q[r_data_idx] <= data_beat_q[r_data_idx] + 1'b1;
+        data_beat_q[r_data_idx] <= r_data_beat + 1'b1;
       end
       if (r_data_end) begin
         data_busy_q[r_data_idx] <= 1'b0;

@@ -230,48 +230,94 @@ module mo_dma_axi_wr
     end
   end
 
-  mo_skid #(
-      .data_t(axi_w_t)
-  ) u_w_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_in_valid),
-      .in_ready_o (w_in_ready),
-      .in_data_i  (w_in),
-      .out_valid_o(w_valid_o),
-      .out_ready_i(w_ready_i),
-      .out_data_o (w_o)
-  );
+  // W OUTPUT SLOTS
+  // Two slots with their own pointers stand in for a skid buffer, so the port's
+  // ready only moves the read side and never fans out to the data registers.
+  axi_w_t       w_slot_q   [2];
+  logic   [1:0] w_full_q;
+  logic         w_wr_sel_q;
+  logic         w_rd_sel_q;
+  logic         w_push;
+  logic         w_pop;
+
+  assign w_in_ready = !w_full_q[w_wr_sel_q];
+  assign w_push     = w_in_valid && w_in_ready;
+  assign w_valid_o  = w_full_q[w_rd_sel_q];
+  assign w_o        = w_slot_q[w_rd_sel_q];
+  assign w_pop      = w_valid_o && w_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_full_q   <= '0;
+      w_wr_sel_q <= 1'b0;
+      w_rd_sel_q <= 1'b0;
+    end else begin
+      if (w_push) begin
+        w_full_q[w_wr_sel_q] <= 1'b1;
+        w_wr_sel_q           <= !w_wr_sel_q;
+      end
+      if (w_pop) begin
+        w_full_q[w_rd_sel_q] <= 1'b0;
+        w_rd_sel_q           <= !w_rd_sel_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_push) begin
+      w_slot_q[w_wr_sel_q] <= w_in;
+    end
+  end
 
   // B ROUTING
-  logic                  ready_q;
-  logic                  b_fire;
-  logic                  b_cpl;
-  logic                  b_err;
-  logic [IdIdxWidth-1:0] b_idx;
-  logic                  cpl_ack_q;
-  logic                  cpl_err_q;
+  // The response is registered before it is routed, because its ID feeds the
+  // tag lookup and the per-tag busy counts.
+  logic                    ready_q;
+  logic                    b_valid_q;
+  axi_b_t                  b_q;
+  logic                    b_fire;
+  logic                    b_cpl;
+  logic                    b_err;
+  logic   [IdIdxWidth-1:0] b_idx;
+  logic                    cpl_ack_q;
+  logic                    cpl_err_q;
 
   // Ready stays low only while reset is asserted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      ready_q   <= 1'b0;
+      b_valid_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q   <= 1'b1;
+      b_valid_q <= b_valid_i && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_i && ready_q) begin
+      b_q <= b_i;
     end
   end
 
   assign b_ready_o = ready_q;
-  assign b_fire    = b_valid_i && ready_q;
-  assign b_cpl     = b_i.id == CplWriteId;
-  assign b_err     = b_i.resp[1];
-  assign b_idx     = IdIdxWidth'(b_i.id);
+  assign b_fire    = b_valid_q;
+  assign b_cpl     = b_q.id == CplWriteId;
+  assign b_err     = b_q.resp[1];
+  assign b_idx     = IdIdxWidth'(b_q.id);
+
+  // Both outcomes of the count are formed ahead, because the AW ready feeds
+  // order_push late in the cycle.
+  logic [AxiIdWidth:0] flight_after_b;
+  logic [AxiIdWidth:0] flight_after_push;
+
+  assign flight_after_b    = flight_q - (AxiIdWidth + 1)'(b_fire);
+  assign flight_after_push = flight_q + (AxiIdWidth + 1)'(!b_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flight_q <= '0;
     end else begin
-      flight_q <= flight_q + (AxiIdWidth + 1)'(order_push) - (AxiIdWidth + 1)'(b_fire);
+      flight_q <= order_push ? flight_after_push : flight_after_b;
     end
   end
 
@@ -315,17 +361,40 @@ module mo_dma_axi_wr
     end
   end
 
+  // TAG LOOKUP
+  // The reads cover only real IDs, so the completion ID reads tag zero.
+  tag_t b_tag;
+  tag_t report_tag;
+  tag_t release_tag;
+
+  always_comb begin
+    b_tag       = '0;
+    report_tag  = '0;
+    release_tag = '0;
+    for (int i = 0; i < DataWriteIds; i++) begin
+      if (b_idx == IdIdxWidth'(i)) begin
+        b_tag = id_tag_q[i];
+      end
+      if (report_idx == IdIdxWidth'(i)) begin
+        report_tag = id_tag_q[i];
+      end
+      if (release_idx == IdIdxWidth'(i)) begin
+        release_tag = id_tag_q[i];
+      end
+    end
+  end
+
   assign err_valid_o  = report_any;
-  assign err_o.tag    = id_tag_q[report_idx];
+  assign err_o.tag    = report_tag;
   assign err_o.code   = ErrAxiData;
   assign err_o.info   = 16'(report_idx);
   assign report_fire  = report_any && err_ready_i;
   assign dead_valid_o = b_fire && !b_cpl && b_err;
-  assign dead_tag_o   = id_tag_q[b_idx];
+  assign dead_tag_o   = b_tag;
 
   assign b_ok_data    = b_fire && !b_cpl && !b_err;
   assign done_valid_o = b_ok_data || release_any;
-  assign done_tag_o   = b_ok_data ? id_tag_q[b_idx] : id_tag_q[release_idx];
+  assign done_tag_o   = b_ok_data ? b_tag : release_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -371,6 +440,10 @@ module mo_dma_axi_wr
                    && !id_release_q[b_idx]);
   aw_no_4k_a :
   assert property (aw_valid_o |-> (32'(aw_o.addr[11:0]) + 16 * (32'(aw_o.len) + 1)) <= 4096);
+  w_stable_a :
+  assert property (w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o));
+  w_slots_a :
+  assert property (w_full_q == 2'b11 |-> w_wr_sel_q == w_rd_sel_q);
   burst_stable_a :
   assert property (burst_valid_i && !burst_ready_o |=> burst_valid_i && $stable(burst_i));
 `endif

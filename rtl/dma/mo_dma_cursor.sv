@@ -183,23 +183,41 @@ module mo_dma_cursor
   assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
 
   // Chunk length is the least of line room, entry left and request left, all
-  // capped at 256 so the compares stay nine bits wide.
-  assign line_room = 9'd256 - {1'b0, addr_q[7:0]};
-  assign entry_cap = (left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, left_q[7:0]};
-  assign req_cap   = (req_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, req_left_q[7:0]};
-  assign drop_len  = req_cap;
+  // capped at 256 so the compares stay nine bits wide. The candidate sums are
+  // formed beside the compares, so the low address add does not wait for them.
+  logic [8:0] entry_sum;
+  logic [8:0] req_sum;
+  logic       entry_in_line;
+  logic       req_in_line;
+  logic       req_in_entry;
+  logic       pick_req;
+  logic       pick_entry;
+
+  assign line_room     = 9'd256 - {1'b0, addr_q[7:0]};
+  assign entry_cap     = (left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, left_q[7:0]};
+  assign req_cap       = (req_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, req_left_q[7:0]};
+  assign drop_len      = req_cap;
+
+  assign entry_sum     = {1'b0, addr_q[7:0]} + entry_cap;
+  assign req_sum       = {1'b0, addr_q[7:0]} + req_cap;
+  assign entry_in_line = !entry_sum[8];
+  assign req_in_line   = !req_sum[8];
+  assign req_in_entry  = req_cap < entry_cap;
+  assign pick_req      = req_in_line && req_in_entry;
+  assign pick_entry    = !pick_req && entry_in_line;
 
   always_comb begin
-    chunk_len = line_room;
-    if (entry_cap < chunk_len) begin
-      chunk_len = entry_cap;
-    end
-    if (req_cap < chunk_len) begin
+    if (pick_req) begin
       chunk_len = req_cap;
+      low_sum   = req_sum;
+    end else if (pick_entry) begin
+      chunk_len = entry_cap;
+      low_sum   = entry_sum;
+    end else begin
+      chunk_len = line_room;
+      low_sum   = 9'd256;
     end
   end
-
-  assign low_sum = {1'b0, addr_q[7:0]} + chunk_len;
 
   // CHUNK OUTPUT
   logic   chunk_valid_q;
@@ -269,22 +287,33 @@ module mo_dma_cursor
   assign done_valid_o = state_q == StWrite;
   assign done_tag_o = req_q.tag;
 
+  // UPPER ADDRESS
+  // The address above the 256-byte line is incremented in two parts.
+  localparam int unsigned AddrSplit = 32;
+
+  logic [        AddrSplit-1:8] addr_mid_next_q;  // middle part plus one
+  logic                         addr_mid_full_q;  // middle part all ones
+  logic [AddrWidth-1:AddrSplit] addr_high_next_q;  // upper part plus one
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
-      req_q       <= '0;
-      fresh_hit_q <= 1'b0;
-      index_q     <= '0;
-      end_q       <= '0;
-      addr_q      <= '0;
-      left_q      <= '0;
-      req_left_q  <= '0;
-      silent_q    <= 1'b0;
-      first_q     <= 1'b0;
-      len_q       <= '0;
-      carry_q     <= 1'b0;
-      drop_q      <= 1'b0;
-      entry_err_q <= 1'b0;
+      state_q          <= StIdle;
+      req_q            <= '0;
+      fresh_hit_q      <= 1'b0;
+      index_q          <= '0;
+      end_q            <= '0;
+      addr_q           <= '0;
+      left_q           <= '0;
+      req_left_q       <= '0;
+      silent_q         <= 1'b0;
+      first_q          <= 1'b0;
+      len_q            <= '0;
+      carry_q          <= 1'b0;
+      addr_mid_next_q  <= '0;
+      addr_mid_full_q  <= 1'b0;
+      addr_high_next_q <= '0;
+      drop_q           <= 1'b0;
+      entry_err_q      <= 1'b0;
     end else begin
       case (state_q)
         StIdle: begin
@@ -325,9 +354,12 @@ module mo_dma_cursor
           end else if (!tag_dead && past_end && !silent_q && !entry_err_q) begin
             state_q <= StError;
           end else if (run_drop || run_chunk) begin
-            len_q   <= run_drop ? drop_len : chunk_len;
-            drop_q  <= run_drop;
+            len_q <= run_drop ? drop_len : chunk_len;
+            drop_q <= run_drop;
             carry_q <= low_sum[8];
+            addr_mid_next_q <= addr_q[AddrSplit-1:8] + 1'b1;
+            addr_mid_full_q <= &addr_q[AddrSplit-1:8];
+            addr_high_next_q <= addr_q[AddrWidth-1:AddrSplit] + 1'b1;
             if (run_chunk) begin
               addr_q[7:0] <= low_sum[7:0];
             end
@@ -341,7 +373,12 @@ module mo_dma_cursor
           req_left_q <= req_left_q - LenWidth'(len_q);
           if (!drop_q) begin
             left_q <= left_q - LenWidth'(len_q);
-            addr_q[AddrWidth-1:8] <= addr_q[AddrWidth-1:8] + (AddrWidth - 8)'(carry_q);
+            if (carry_q) begin
+              addr_q[AddrSplit-1:8] <= addr_mid_next_q;
+            end
+            if (carry_q && addr_mid_full_q) begin
+              addr_q[AddrWidth-1:AddrSplit] <= addr_high_next_q;
+            end
           end
           state_q <= StRun;
         end

@@ -138,13 +138,21 @@ module mo_dma_din
   // verilator lint_on UNUSEDSIGNAL
   chunk_len_t                     ck_left_q;
   beat_idx_t                      ck_rows_q;
-  logic                           ck_first_row_q;
 
   // ROW BUILD
+  // The lane, byte count and last flag of the next row are registered with the
+  // chunk, so the row check starts from flip-flops.
   logic       [  HoldBytes*8-1:0] hold_q;
-  logic       [    LaneWidth-1:0] lane;
-  logic       [      LaneWidth:0] room;
-  logic       [      LaneWidth:0] row_bytes;
+  logic       [    LaneWidth-1:0] lane_q;
+  logic       [      LaneWidth:0] row_bytes_q;
+  logic                           last_row_q;
+  logic                           hold_enough_q;  // hold count covers the row
+  logic       [    LaneWidth-1:0] load_lane;
+  logic       [      LaneWidth:0] load_room;
+  logic       [      LaneWidth:0] load_bytes;
+  chunk_len_t                     next_left;
+  logic       [      LaneWidth:0] next_bytes;
+  logic       [      LaneWidth:0] row_bytes_next;
   logic                           row_fire;
   logic                           chunk_end;
   logic                           row_write;
@@ -153,50 +161,76 @@ module mo_dma_din
   logic       [ AxiDataWidth-1:0] row_data;
   logic       [ AxiStrbWidth-1:0] row_strb;
 
-  assign lane = (ck_first_row_q && !ck_q.drop) ? ck_q.addr[LaneWidth-1:0] : '0;
-  assign room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, lane};
-  assign row_bytes = ({4'b0, room} < ck_left_q) ? room : (LaneWidth + 1)'(ck_left_q);
-
   // Dropped rows only drain the realigner, so they never wait for buffer space.
-  assign row_fire  = ck_valid_q && (hold_count_q >= HoldCountWidth'(row_bytes))
+  assign row_fire  = ck_valid_q && hold_enough_q
                    && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
-  assign chunk_end = row_fire && (ck_left_q == chunk_len_t'(row_bytes));
+  assign chunk_end = row_fire && last_row_q;
   assign row_write = row_fire && !ck_q.drop;
   assign chunk_ready_o = !ck_valid_q || chunk_end;
 
-  assign row_data = hold_q[AxiDataWidth-1:0] << {lane, 3'b000};
-  assign row_strb = AxiStrbWidth'(((17'd1 << row_bytes) - 17'd1) << lane);
+  assign row_data = hold_q[AxiDataWidth-1:0] << {lane_q, 3'b000};
+  assign row_strb = AxiStrbWidth'(((17'd1 << row_bytes_q) - 17'd1) << lane_q);
+
+  // NEXT ROW
+  assign load_lane = chunk_i.drop ? '0 : chunk_i.addr[LaneWidth-1:0];
+  assign load_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, load_lane};
+  assign load_bytes = ({4'b0, load_room} < chunk_i.len) ? load_room : (LaneWidth + 1)'(chunk_i.len);
+  assign next_left = ck_left_q - chunk_len_t'(row_bytes_q);
+  assign next_bytes = (next_left > chunk_len_t'(AxiStrbWidth)) ? (LaneWidth + 1)'(AxiStrbWidth)
+                                                               : (LaneWidth + 1)'(next_left);
+
+  always_comb begin
+    row_bytes_next = row_bytes_q;
+    if (chunk_ready_o) begin
+      row_bytes_next = load_bytes;
+    end else if (row_fire) begin
+      row_bytes_next = next_bytes;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ck_valid_q     <= 1'b0;
-      ck_q           <= '0;
-      ck_left_q      <= '0;
-      ck_rows_q      <= '0;
-      ck_first_row_q <= 1'b0;
+      ck_valid_q  <= 1'b0;
+      ck_q        <= '0;
+      ck_left_q   <= '0;
+      ck_rows_q   <= '0;
+      lane_q      <= '0;
+      row_bytes_q <= '0;
+      last_row_q  <= 1'b0;
     end else if (chunk_ready_o) begin
-      ck_valid_q     <= chunk_valid_i;
-      ck_q           <= chunk_i;
-      ck_left_q      <= chunk_i.len;
-      ck_rows_q      <= '0;
-      ck_first_row_q <= 1'b1;
+      ck_valid_q  <= chunk_valid_i;
+      ck_q        <= chunk_i;
+      ck_left_q   <= chunk_i.len;
+      ck_rows_q   <= '0;
+      lane_q      <= load_lane;
+      row_bytes_q <= load_bytes;
+      last_row_q  <= chunk_i.len <= {4'b0, load_room};
     end else if (row_fire) begin
-      ck_left_q      <= ck_left_q - chunk_len_t'(row_bytes);
-      ck_rows_q      <= ck_rows_q + 1'b1;
-      ck_first_row_q <= 1'b0;
+      ck_left_q <= next_left;
+      ck_rows_q <= ck_rows_q + 1'b1;
+      lane_q <= '0;
+      row_bytes_q <= next_bytes;
+      last_row_q <= next_left <= chunk_len_t'(AxiStrbWidth);
     end
   end
 
   // HOLD REGISTER
-  logic [HoldCountWidth-1:0] take;
-  logic [HoldCountWidth-1:0] count_mid;
-  logic [HoldBytes*8-1:0]    beat_bits;
-  logic [BeatBytes*8-1:0]    beat_mask;
+  // The beat is placed above the held bytes before the row is taken out, so
+  // both shifts are steered by flip-flops and row_fire only selects the result.
+  logic [HoldCountWidth-1:0] count_after_row;
+  logic [HoldCountWidth-1:0] count_next;
+  logic [   HoldBytes*8-1:0] beat_bits;
+  logic [   HoldBytes*8-1:0] merged;
+  logic [   HoldBytes*8-1:0] merged_after_row;
+  logic [   BeatBytes*8-1:0] beat_mask;
 
-  assign take      = row_fire ? HoldCountWidth'(row_bytes) : '0;
-  assign count_mid = hold_count_q - take;
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
   assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
+  assign merged = hold_q | (beat_bits << {hold_count_q, 3'b000});
+  assign merged_after_row = merged >> {row_bytes_q, 3'b000};
+  assign count_after_row = hold_count_q - HoldCountWidth'(row_bytes_q);
+  assign count_next       = (row_fire ? count_after_row : hold_count_q)
+                          + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
 
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,8 +238,18 @@ module mo_dma_din
       hold_q       <= '0;
       hold_count_q <= '0;
     end else if (row_fire || beat_fire) begin
-      hold_q       <= (hold_q >> {take, 3'b000}) | (beat_bits << {count_mid, 3'b000});
-      hold_count_q <= count_mid + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
+      hold_q       <= row_fire ? merged_after_row : merged;
+      hold_count_q <= count_next;
+    end
+  end
+
+  // The row check is compared a cycle ahead from the next count and row size,
+  // because row_fire steers every bit of the hold register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_enough_q <= 1'b1;
+    end else begin
+      hold_enough_q <= count_next >= HoldCountWidth'(row_bytes_next);
     end
   end
 
@@ -302,6 +346,8 @@ module mo_dma_din
   endclocking
   default disable iff (!rst_ni); hold_range_a :
   assert property (32'(hold_count_q) <= HoldBytes);
+  hold_enough_a :
+  assert property (ck_valid_q |-> hold_enough_q == (hold_count_q >= HoldCountWidth'(row_bytes_q)));
   beat_last_a :
   assert property (beat_fire |-> din_beat_i.last == (in_left_q <= BeatLen));
   rows_range_a :

@@ -126,6 +126,16 @@ module mo_dma_dout
   assign plan_in.first = chunk_i.first;
   assign plan_in.last = chunk_i.last;
 
+  // Both outcomes of a returned row are formed ahead, because rows_back comes
+  // from the row pick late in the cycle.
+  logic [ReadCountWidth-1:0] rows_taken;
+  logic [ReadCountWidth-1:0] free_after_take;
+  logic [ReadCountWidth-1:0] free_after_back;
+
+  assign rows_taken = (data_req_valid_o && data_req_ready_i) ? ReadCountWidth'(chunk_rows) : '0;
+  assign free_after_take = free_rows_q - rows_taken;
+  assign free_after_back = (free_rows_q + 1'b1) - rows_taken;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_rows_q <= ReadCountWidth'(ReadBufRows);
@@ -134,9 +144,7 @@ module mo_dma_dout
       if (data_req_valid_o && data_req_ready_i) begin
         alloc_row_q <= alloc_row_q + read_row_t'(chunk_rows);
       end
-      free_rows_q <= free_rows_q
-                   - ((data_req_valid_o && data_req_ready_i) ? ReadCountWidth'(chunk_rows) : '0)
-                   + ReadCountWidth'(rows_back);
+      free_rows_q <= rows_back ? free_after_back : free_after_take;
     end
   end
 
@@ -190,6 +198,7 @@ module mo_dma_dout
   // verilator lint_on UNUSEDSIGNAL
   beat_idx_t                  cur_row_q;
   chunk_len_t                 cur_left_q;
+  read_row_t                  rd_row_q;  // base plus row, kept beside the row count
   logic       [LaneWidth-1:0] pick_lane;
   logic       [  LaneWidth:0] pick_room;
   logic       [  LaneWidth:0] pick_bytes;
@@ -211,7 +220,7 @@ module mo_dma_dout
   logic                       tail_q;
   logic                       emit_last;
 
-  assign rd_row = cur_q.base + read_row_t'(cur_row_q);
+  assign rd_row = rd_row_q;
   assign pick_lane = (cur_row_q == '0) ? cur_q.lane : '0;
   assign pick_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane};
   assign pick_bytes = ({4'b0, pick_room} < cur_left_q) ? pick_room : (LaneWidth + 1)'(cur_left_q);
@@ -241,14 +250,17 @@ module mo_dma_dout
       cur_valid_q <= 1'b0;
       cur_q       <= '0;
       cur_row_q   <= '0;
+      rd_row_q    <= '0;
       cur_left_q  <= '0;
     end else if (plan_pop) begin
       cur_valid_q <= plan_valid;
       cur_q       <= plan_head;
       cur_row_q   <= '0;
+      rd_row_q    <= plan_head.base;
       cur_left_q  <= plan_head.len;
     end else if (pick_fire) begin
       cur_row_q  <= cur_row_q + 1'b1;
+      rd_row_q   <= rd_row_q + 1'b1;
       cur_left_q <= cur_left_q - chunk_len_t'(pick_bytes);
     end
   end

@@ -68,6 +68,7 @@ module mo_rx_check
 
   // Header fields
   logic      [               5:0] type_q;
+  logic                           rtt_q;
   logic      [               1:0] type_high_q;
   logic      [               7:0] flags_q;
   lun_t                           lun_q;
@@ -75,6 +76,7 @@ module mo_rx_check
   logic      [               7:0] status_q;
   logic      [               7:0] response_q;
   len_t                           seg_len_q;
+  len_t                           resp_len_q;  // header and data segment, for the response buffer
   len_t                           word1_q;
   len_t                           word2_q;
   len_t                           word3_q;
@@ -174,11 +176,14 @@ module mo_rx_check
   end
 
   // HEADER CAPTURE
-  assign sum = {1'b0, in_hdr.word2} + {1'b0, (type_q == UpiuRtt) ? in_hdr.word3 : seg_len_q};
+  // The RTT flag is kept from the first beat, so the offset sum starts from a
+  // flip-flop select rather than a type decode.
+  assign sum = {1'b0, in_hdr.word2} + {1'b0, rtt_q ? in_hdr.word3 : seg_len_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       type_q        <= '0;
+      rtt_q         <= 1'b0;
       type_high_q   <= '0;
       flags_q       <= '0;
       lun_q         <= '0;
@@ -186,6 +191,7 @@ module mo_rx_check
       status_q      <= '0;
       response_q    <= '0;
       seg_len_q     <= '0;
+      resp_len_q    <= '0;
       word1_q       <= '0;
       word2_q       <= '0;
       word3_q       <= '0;
@@ -200,6 +206,7 @@ module mo_rx_check
       case (hdr_beat_q)
         2'd0: begin
           type_q      <= in_hdr.upiu_type;
+          rtt_q       <= in_hdr.upiu_type == UpiuRtt;
           type_high_q <= in_hdr.reserved0;
           flags_q     <= in_hdr.flags;
           lun_q       <= in_hdr.lun;
@@ -209,6 +216,7 @@ module mo_rx_check
         end
         2'd1: begin
           seg_len_q <= in_hdr.seg_len;
+          resp_len_q <= LenWidth'(HeaderBytes) + in_hdr.seg_len;
           word1_q <= in_hdr.word1;
           seg_zero_q <= (in_hdr.seg_len == '0);
           seg_big_q <= (in_hdr.seg_len[LenWidth-1:AnswerSegWidth] != '0);
@@ -377,7 +385,7 @@ module mo_rx_check
     if (route == RouteRespBuf) begin
       cmd_o.din_hdr.kind   = DinRespBuf;
       cmd_o.din_hdr.offset = '0;
-      cmd_o.din_hdr.length = LenWidth'(HeaderBytes) + seg_len_q;
+      cmd_o.din_hdr.length = resp_len_q;
     end else begin
       cmd_o.din_hdr.kind   = DinData;
       cmd_o.din_hdr.offset = word2_q;

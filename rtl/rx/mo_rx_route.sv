@@ -40,13 +40,15 @@ module mo_rx_route
   // PACKET STATE
   logic                         busy_q;
   logic                         pad_q;
-  logic    [BeatCountWidth-1:0] rem_q;
+  logic    [BeatCountWidth-1:0] beats_plus_one_q;  // beats taken plus one
+  logic    [BeatCountWidth-1:0] beats_plus_two_q;  // beats taken plus two
   logic                         rem_last_q;  // one beat left
   logic                         rem_zero_q;  // every expected beat seen
   logic    [               2:0] hdr_beat_q;
 
   logic                         first;
-  logic    [BeatCountWidth-1:0] rem_cur;
+  logic                         last_seen;
+  logic                         zero_seen;
   logic                         last_cur;
   logic                         zero_cur;
   logic    [               2:0] hdr_beat_cur;
@@ -72,7 +74,11 @@ module mo_rx_route
   logic                         fire;
 
   assign first = !busy_q;
-  assign rem_cur = first ? cmd_i.total_beats : rem_q;
+
+  // The beats are counted up and compared with the total, so no subtraction
+  // from the command waits behind the first-beat select.
+  assign last_seen = beats_plus_two_q == cmd_i.total_beats;
+  assign zero_seen = beats_plus_one_q == cmd_i.total_beats;
   assign last_cur = !first && rem_last_q;
   assign zero_cur = !first && rem_zero_q;
   assign hdr_beat_cur = first ? '0 : hdr_beat_q;
@@ -110,24 +116,27 @@ module mo_rx_route
   // BEAT COUNT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q     <= 1'b0;
-      pad_q      <= 1'b0;
-      rem_q      <= '0;
-      rem_last_q <= 1'b0;
-      rem_zero_q <= 1'b0;
-      hdr_beat_q <= '0;
+      busy_q           <= 1'b0;
+      pad_q            <= 1'b0;
+      beats_plus_one_q <= BeatCountWidth'(1);
+      beats_plus_two_q <= BeatCountWidth'(2);
+      rem_last_q       <= 1'b0;
+      rem_zero_q       <= 1'b0;
+      hdr_beat_q       <= '0;
     end else if (go) begin
       busy_q     <= !beat_i.last || start_pad;
       pad_q      <= start_pad;
       hdr_beat_q <= (hdr_beat_cur == PayloadBeat) ? PayloadBeat : hdr_beat_cur + 1'b1;
       if (!zero_cur) begin
-        rem_q      <= rem_cur - 1'b1;
-        rem_last_q <= (rem_cur == BeatCountWidth'(2));
-        rem_zero_q <= (rem_cur == BeatCountWidth'(1));
+        beats_plus_one_q    <= first ? BeatCountWidth'(2) : beats_plus_two_q;
+        beats_plus_two_q    <= first ? BeatCountWidth'(3) : beats_plus_two_q + 1'b1;
+        rem_last_q <= first ? (cmd_i.total_beats == BeatCountWidth'(2)) : last_seen;
+        rem_zero_q <= first ? (cmd_i.total_beats == BeatCountWidth'(1)) : zero_seen;
       end
     end else if (pad_go) begin
-      rem_q      <= rem_q - 1'b1;
-      rem_last_q <= (rem_q == BeatCountWidth'(2));
+      beats_plus_one_q    <= beats_plus_two_q;
+      beats_plus_two_q    <= beats_plus_two_q + 1'b1;
+      rem_last_q <= last_seen;
       rem_zero_q <= rem_last_q;
       if (rem_last_q) begin
         pad_q  <= 1'b0;
@@ -197,6 +206,8 @@ module mo_rx_route
   assert property (pad_q |-> cmd_valid_i && cmd_i.route != RouteDrop);
   pad_payload_a :
   assert property (start_pad |-> route);
+  next_step_a :
+  assert property (beats_plus_two_q == beats_plus_one_q + 1'b1);
   one_error_a :
   assert property (done && cmd_i.err_code != ErrNone |-> !malformed);
   checked_length_a :

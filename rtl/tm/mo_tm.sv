@@ -62,30 +62,40 @@ module mo_tm
   logic       [NumTags-1:0] retiring_q;
   logic       [NumTags-1:0] aborting_q;
   logic       [NumTags-1:0] cmd_pending_q;
-  ans_src_e                 source_q       [NumTags];
-  err_code_e                error_q        [NumTags];
+  ans_src_e                 source_q      [NumTags];
+  err_code_e                error_q       [NumTags];
 
   // The walk reads these, and the abort and reset walks are not in place yet.
   // verilator lint_off UNUSEDSIGNAL
   logic       [NumTags-1:0] sent_q;
-  lun_t                     lun_q          [NumTags];
-  desc_kind_e               kind_q         [NumTags];
+  lun_t                     lun_q         [NumTags];
+  desc_kind_e               kind_q        [NumTags];
   // verilator lint_on UNUSEDSIGNAL
 
   // Walk fields
-  qid_t                     sq_id_q        [NumTags];
-  cmd_id_t                  cmd_id_q       [NumTags];
+  qid_t                     sq_id_q       [NumTags];
+  cmd_id_t                  cmd_id_q      [NumTags];
 
   // RETIRE
-  logic       [NumTags-1:0] ready;
-  logic                     pick_valid;
-  tag_t                     pick_tag;
-  tag_idx_t                 pick_idx;
-  logic                     take;
-  logic                     pick;
-  logic                     retire_valid_q;
-  retire_t                  retire_q;
-  logic                     alloc_ready_q;
+  typedef struct packed {
+    qid_t      sq_id;
+    cmd_id_t   cmd_id;
+    ans_src_e  source;
+    err_code_e error;
+  } retire_field_t;
+
+  logic          [NumTags-1:0] ready;
+  retire_field_t               fields         [NumTags];
+  logic          [NumTags-1:0] pick_onehot;
+  retire_field_t               pick_fields;
+  logic                        pick_valid;
+  tag_t                        pick_tag;
+  tag_idx_t                    pick_idx;
+  logic                        take;
+  logic                        pick;
+  logic                        retire_valid_q;
+  retire_t                     retire_q;
+  logic                        alloc_ready_q;
 
   // Allocation is refused until the first cycle after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,7 +125,7 @@ module mo_tm
     assign sent_hit   = cmd_sent_valid_i && (cmd_sent_tag_i == TagWidth'(t));
     assign done_hit   = cmd_done_valid_i && (cmd_done_tag_i == TagWidth'(t));
     assign answer_hit = answer_valid_i && (answer_i.tag == TagWidth'(t));
-    assign pick_hit   = pick && (pick_tag == TagWidth'(t));
+    assign pick_hit   = pick && pick_onehot[t];
 
     // First error source wins when several name this tag together
     always_comb begin
@@ -207,15 +217,28 @@ module mo_tm
   // RETIRE PICKER
   assign ready = live_q & answered_q & ~retiring_q & ~cmd_pending_q & ~dma_busy_i & ~grant_held_i;
 
+  for (genvar t = 0; t < NumTags; t++) begin : gen_field
+    assign fields[t] = '{
+            sq_id: sq_id_q[t],
+            cmd_id: cmd_id_q[t],
+            source: source_q[t],
+            error: error_q[t]
+        };
+  end
+
   mo_tm_retire #(
-      .NumTags(NumTags)
+      .NumTags(NumTags),
+      .field_t(retire_field_t)
   ) u_retire (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ready_i     (ready),
-      .take_i      (take),
-      .pick_valid_o(pick_valid),
-      .pick_tag_o  (pick_tag)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ready_i      (ready),
+      .fields_i     (fields),
+      .take_i       (take),
+      .pick_valid_o (pick_valid),
+      .pick_tag_o   (pick_tag),
+      .pick_onehot_o(pick_onehot),
+      .pick_fields_o(pick_fields)
   );
 
   assign take = !retire_valid_q || retire_ready_i;
@@ -234,10 +257,10 @@ module mo_tm
     if (pick) begin
       retire_q <= '{
           tag: pick_tag,
-          sq_id: sq_id_q[pick_idx],
-          cmd_id: cmd_id_q[pick_idx],
-          source: source_q[pick_idx],
-          error: error_q[pick_idx]
+          sq_id: pick_fields.sq_id,
+          cmd_id: pick_fields.cmd_id,
+          source: pick_fields.source,
+          error: pick_fields.error
       };
     end
   end

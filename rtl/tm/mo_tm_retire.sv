@@ -2,14 +2,18 @@
 module mo_tm_retire
   import mo_pkg::*;
 #(
-    parameter int unsigned NumTags = 256
+    parameter int unsigned NumTags = 256,
+    parameter type field_t = logic
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic [NumTags-1:0] ready_i,
-    input  logic               take_i,
-    output logic               pick_valid_o,
-    output tag_t               pick_tag_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic   [NumTags-1:0] ready_i,
+    input  field_t               fields_i     [NumTags],
+    input  logic                 take_i,
+    output logic                 pick_valid_o,
+    output tag_t                 pick_tag_o,
+    output logic   [NumTags-1:0] pick_onehot_o,
+    output field_t               pick_fields_o
 );
 
   localparam int unsigned GroupSize = (NumTags >= 16) ? 16 : 2 ** $clog2(NumTags);
@@ -21,17 +25,19 @@ module mo_tm_retire
 
   typedef logic [IdxWidth-1:0] idx_t;
 
-  logic [PaddedTags-1:0] ready_pad;
-  logic [ NumGroups-1:0] cand_valid_q;
-  idx_t [ NumGroups-1:0] cand_idx_q;
-  logic [ NumGroups-1:0] cand_ok;
-  logic                  top_valid;
-  // The stage-two index is enough, the one-hot grant is not read.
+  logic   [PaddedTags-1:0]                ready_pad;
+  logic   [ NumGroups-1:0]                cand_valid_q;
+  idx_t   [ NumGroups-1:0]                cand_idx_q;
+  logic   [ NumGroups-1:0][GroupSize-1:0] cand_hot_q;
+  logic   [ NumGroups-1:0]                cand_ok;
+  field_t                                 cand_fields  [NumGroups];
+  logic                                   top_valid;
+  logic   [ NumGroups-1:0]                top_grant;
+  // The group index is part of the tag only when there are several groups.
   // verilator lint_off UNUSEDSIGNAL
-  logic [ NumGroups-1:0] top_grant;
+  logic   [GroupWidth-1:0]                top_idx;
   // verilator lint_on UNUSEDSIGNAL
-  logic [GroupWidth-1:0] top_idx;
-  logic                  fire;
+  logic                                   fire;
 
   assign ready_pad = PaddedTags'(ready_i);
 
@@ -39,14 +45,12 @@ module mo_tm_retire
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
     logic [GroupSize-1:0] group_ready;
     logic                 group_valid;
-    // verilator lint_off UNUSEDSIGNAL
     logic [GroupSize-1:0] group_grant;
-    // verilator lint_on UNUSEDSIGNAL
     idx_t                 group_idx;
     logic                 picked;
 
     assign group_ready = ready_pad[g*GroupSize+:GroupSize];
-    assign picked = fire && (top_idx == GroupWidth'(g));
+    assign picked = fire && top_grant[g];
 
     mo_rr_arb #(
         .NumReq(GroupSize)
@@ -66,14 +70,41 @@ module mo_tm_retire
       if (!rst_ni) begin
         cand_valid_q[g] <= 1'b0;
         cand_idx_q[g]   <= '0;
+        cand_hot_q[g]   <= '0;
       end else begin
-        cand_valid_q[g] <= group_valid && !(picked && group_idx == cand_idx_q[g]);
+        cand_valid_q[g] <= group_valid && !(picked && (group_grant & cand_hot_q[g]) != '0);
         cand_idx_q[g]   <= group_idx;
+        cand_hot_q[g]   <= group_grant;
       end
     end
 
     // A candidate must still be ready, because a tag can leave the ready set at any time.
-    assign cand_ok[g] = cand_valid_q[g] && group_ready[cand_idx_q[g]];
+    // The one-hot copy of the candidate keeps the check and the field read free
+    // of an index decode.
+    assign cand_ok[g] = cand_valid_q[g] && ((group_ready & cand_hot_q[g]) != '0);
+
+    // Each candidate's fields are read beside the ready check, so only a 16-way
+    // select follows the second stage.
+    always_comb begin
+      cand_fields[g] = '0;
+      for (int unsigned i = 0; i < GroupSize; i++) begin
+        if (g * GroupSize + i < NumTags && cand_hot_q[g][i]) begin
+          cand_fields[g] = field_t'(cand_fields[g] | fields_i[g*GroupSize+i]);
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    cand_hot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     cand_valid_q[g] |-> cand_hot_q[g] == (GroupSize'(1) << cand_idx_q[g]));
+`endif
+
+    for (genvar i = 0; i < GroupSize; i++) begin : gen_slot
+      if (g * GroupSize + i < NumTags) begin : gen_real
+        assign pick_onehot_o[g*GroupSize+i] = top_grant[g] && cand_hot_q[g][i];
+      end
+    end
   end
 
   // STAGE TWO
@@ -98,6 +129,15 @@ module mo_tm_retire
     assign pick_tag_o = TagWidth'(cand_idx_q[0]);
   end
 
+  always_comb begin
+    pick_fields_o = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (top_grant[g]) begin
+        pick_fields_o = field_t'(pick_fields_o | cand_fields[g]);
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -106,6 +146,12 @@ module mo_tm_retire
   assert property (pick_valid_o |-> ready_pad[pick_tag_o[PadIdxWidth-1:0]]);
   pick_range_a :
   assert property (pick_valid_o |-> 32'(pick_tag_o) < NumTags);
+  pick_onehot_a :
+  assert property (pick_valid_o |-> $onehot(
+      pick_onehot_o
+  ) && pick_onehot_o[pick_tag_o[PadIdxWidth-1:0]]);
+  pick_fields_a :
+  assert property (pick_valid_o |-> pick_fields_o == fields_i[pick_tag_o[PadIdxWidth-1:0]]);
 `endif
 
 endmodule
