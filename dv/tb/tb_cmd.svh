@@ -10,10 +10,17 @@ class tb_cmd;
   // DEVICE PLAN
   plan_e plan = PlanGood;
   int unsigned partial_bytes;                // Data In or Data Out moved before a CHECK CONDITION
+  bit manual;                                // the test sends every packet for it
+  bit lenient_data;                          // Data Out payload kept, not compared
 
   // EXPECTED OUTCOME
   bit not_sent;                              // stopped by the descriptor checks
   bit [7:0] expected_error;
+  bit [7:0] allowed_errors[$];               // any of these, when not empty
+  bit any_transfer;                          // data amount not predicted
+  bit data_dropped;                          // no read byte may land
+  bit skip_read_image;
+  bit response_dropped;                      // response buffer keeps its old bytes
   bit [7:0] write_data[$];                   // bytes of the scatter list in transfer order
 
   // DEVICE RECORD
@@ -21,6 +28,7 @@ class tb_cmd;
   tb_upiu answer;
   bit [7:0] read_data[$];                    // Data In payload in offset order
   int unsigned data_out_bytes;
+  tb_upiu data_out_log[$];
   int unsigned expected_transfer;
 
   bit completed;
@@ -35,6 +43,15 @@ class tb_cmd;
 
   function int unsigned blocks();
     return {16'h0000, desc.opaque[7], desc.opaque[8]};
+  endfunction
+
+  // Host address of one transfer byte, 0 when outside the list
+  function longint unsigned address_of(int unsigned offset);
+    foreach (entries[e]) begin
+      if (offset < entries[e].length) return entries[e].address + 64'(offset);
+      offset -= entries[e].length;
+    end
+    return 0;
   endfunction
 
   function string describe();

@@ -12,6 +12,10 @@ class tb_device;
 
   tb_upiu out_q[$];
   tb_dev_task live[int];
+  tb_dev_task answered[int];                 // answered tags, whose old grants may still arrive
+  tb_cmd nop_waiting[$];                     // NOP OUT carries no serial, so they are matched in order
+  longint unsigned pushed;
+  longint unsigned delivered;
   tb_cmd plans[int];
   local bit [7:0] storage[longint unsigned];
   tb_rng rng;
@@ -23,6 +27,7 @@ class tb_device;
   int unsigned data_out_packets;
   int unsigned data_in_packets;
   int unsigned rtt_packets;
+  int unsigned data_out_after_answer;
 
   function new(tb_rng rng);
     this.rng = rng;
@@ -32,10 +37,25 @@ class tb_device;
   function void reset();
     out_q.delete();
     live.delete();
+    answered.delete();
+    nop_waiting.delete();
+    pushed = 0;
+    delivered = 0;
   endfunction
 
   function void register(tb_cmd cmd);
     plans[cmd.serial] = cmd;
+    if (cmd.desc.kind == 2'd2 && !cmd.not_sent) nop_waiting.push_back(cmd);
+  endfunction
+
+  function void push(tb_upiu upiu);
+    out_q.push_back(upiu);
+    pushed++;
+  endfunction
+
+  function tb_dev_task find(tb_cmd cmd);
+    foreach (live[tag]) if (live[tag].cmd == cmd) return live[tag];
+    return null;
   endfunction
 
   // STORAGE
@@ -59,6 +79,7 @@ class tb_device;
     case (upiu.kind())
       TypeCommand: accept_command(upiu);
       TypeDataOut: accept_data_out(upiu);
+      TypeNopOut: accept_nop_out(upiu);
       default: tb_log::error($sformatf("device: unexpected UPIU from host: %s", upiu.describe()));
     endcase
   endfunction
@@ -98,6 +119,7 @@ class tb_device;
     end
     tb_log::check(live.num() < tag_limit, $sformatf("device: %0d tags live with a limit of %0d", live.num() + 1, tag_limit));
 
+    if (answered.exists(int'(upiu.tag()))) answered.delete(int'(upiu.tag()));
     task_state = new();
     task_state.cmd = cmd;
     task_state.tag = upiu.tag();
@@ -108,6 +130,36 @@ class tb_device;
     live[int'(task_state.tag)] = task_state;
     if (live.num() > most_live) most_live = live.num();
     tb_log::note($sformatf("device: tag %0d %s", task_state.tag, cmd.describe()));
+  endfunction
+
+  local function void accept_nop_out(tb_upiu upiu);
+    tb_cmd cmd;
+    tb_dev_task task_state;
+    if (nop_waiting.size() == 0) begin
+      tb_log::error($sformatf("device: NOP OUT with none posted: %s", upiu.describe()));
+      return;
+    end
+    cmd = nop_waiting.pop_front();
+    cmd.times_sent++;
+    commands_seen++;
+    tb_log::check(upiu.bytes.size() == HeaderBytes, $sformatf("device: NOP OUT is %0d bytes", upiu.bytes.size()));
+    tb_log::check(upiu.lun() == cmd.desc.lun, $sformatf("device: NOP OUT LUN 0x%02x for %s", upiu.lun(), cmd.describe()));
+    tb_log::check(upiu.flags() == 8'h00 && upiu.zero_bytes(4, 31), $sformatf("device: NOP OUT fields not zero: %s", upiu.describe()));
+    if (live.exists(int'(upiu.tag()))) begin
+      tb_log::error($sformatf("device: tag %0d reused while live by a NOP OUT", upiu.tag()));
+      return;
+    end
+    if (answered.exists(int'(upiu.tag()))) answered.delete(int'(upiu.tag()));
+    task_state = new();
+    task_state.cmd = cmd;
+    task_state.tag = upiu.tag();
+    task_state.lun = upiu.lun();
+    task_state.direction = DirNone;
+    task_state.ready_cycle = now + longint'(rng.range(first_delay_min, first_delay_max));
+    task_state.answer = tb_upiu::make(TypeNopIn, 8'h00, upiu.lun(), upiu.tag());
+    cmd.expected_transfer = 0;
+    live[int'(task_state.tag)] = task_state;
+    if (live.num() > most_live) most_live = live.num();
   endfunction
 
   // Decides how much data moves and builds the answer, following the
@@ -212,11 +264,15 @@ class tb_device;
     longint unsigned base;
 
     data_out_packets++;
-    if (!live.exists(int'(upiu.tag()))) begin
+    if (live.exists(int'(upiu.tag()))) begin
+      task_state = live[int'(upiu.tag())];
+    end else if (answered.exists(int'(upiu.tag()))) begin
+      task_state = answered[int'(upiu.tag())];
+      data_out_after_answer++;
+    end else begin
       tb_log::error($sformatf("device: Data Out for tag %0d that is not live: %s", upiu.tag(), upiu.describe()));
       return;
     end
-    task_state = live[int'(upiu.tag())];
     cmd = task_state.cmd;
     if (task_state.direction != DirWrite) begin
       tb_log::error($sformatf("device: Data Out for a non-write tag %0d, %s", upiu.tag(), cmd.describe()));
@@ -245,10 +301,11 @@ class tb_device;
                                                        upiu.tag(), offset, length, expected_length, dout_segment));
 
     base = longint'(cmd.lba()) * longint'(block_bytes);
+    if (cmd.lenient_data) cmd.data_out_log.push_back(upiu);
     for (int i = 0; i < int'(length); i++) begin
       bit [7:0] value = upiu.data(i);
       int unsigned position = offset + i;
-      if (position < cmd.write_data.size() && value != cmd.write_data[position]) begin
+      if (!cmd.lenient_data && position < cmd.write_data.size() && value != cmd.write_data[position]) begin
         tb_log::error($sformatf("device: Data Out tag %0d byte %0d is 0x%02x, expected 0x%02x, %s",
                                 upiu.tag(), position, value, cmd.write_data[position], cmd.describe()));
         break;
@@ -273,6 +330,7 @@ class tb_device;
   endfunction
 
   local function bit can_send(tb_dev_task task_state);
+    if (task_state.cmd.manual) return 1'b0;
     if (task_state.answer_queued || task_state.ready_cycle > now) return 1'b0;
     if (task_state.direction == DirWrite && task_state.received < task_state.transfer)
       return task_state.granted < task_state.transfer && task_state.grant_end.size() < grant_limit;
@@ -280,47 +338,75 @@ class tb_device;
   endfunction
 
   local function void send_next(tb_dev_task task_state);
+    task_state.ready_cycle = now + longint'(rng.range(0, packet_gap_max));
+    if (task_state.direction == DirRead && task_state.sent < task_state.transfer)
+      push(make_data_in(task_state, task_state.transfer - task_state.sent));
+    else if (task_state.direction == DirWrite && task_state.received < task_state.transfer)
+      push(make_rtt(task_state, grant_sizes[task_state.grant_index % grant_sizes.size()]));
+    else
+      push(make_answer(task_state));
+  endfunction
+
+  // PACKET BUILDERS
+  // Each moves the tag's state as if the packet had been sent, so the test
+  // that drives a manual command uses them the same way.
+  function tb_upiu make_data_in(tb_dev_task task_state, int unsigned length);
     tb_upiu upiu;
     tb_cmd cmd = task_state.cmd;
-    task_state.ready_cycle = now + longint'(rng.range(0, packet_gap_max));
-
-    if (task_state.direction == DirRead && task_state.sent < task_state.transfer) begin
-      int unsigned length = task_state.transfer - task_state.sent;
-      longint unsigned base = longint'(cmd.lba()) * longint'(block_bytes) + longint'(task_state.sent);
-      bit [7:0] payload[$];
-      if (length > din_segment) length = din_segment;
-      for (int i = 0; i < int'(length); i++) begin
-        bit [7:0] value = read_storage(task_state.lun, base + longint'(i));
-        payload.push_back(value);
-        cmd.read_data.push_back(value);
-      end
-      upiu = tb_upiu::make(TypeDataIn, 8'h00, task_state.lun, task_state.tag);
-      upiu.set_word2(task_state.sent);
-      upiu.set_data(payload);
-      task_state.sent += length;
-      data_in_packets++;
-    end else if (task_state.direction == DirWrite && task_state.received < task_state.transfer) begin
-      int unsigned length = grant_sizes[task_state.grant_index % grant_sizes.size()];
-      task_state.grant_index++;
-      if (length > task_state.transfer - task_state.granted) length = task_state.transfer - task_state.granted;
-      upiu = tb_upiu::make(TypeRtt, 8'h00, task_state.lun, task_state.tag);
-      upiu.set_word2(task_state.granted);
-      upiu.set_word3(length);
-      task_state.granted += length;
-      task_state.grant_end.push_back(task_state.granted);
-      rtt_packets++;
-    end else begin
-      upiu = task_state.answer;
-      task_state.answer_queued = 1'b1;
-      cmd.answer = upiu;
+    longint unsigned base = longint'(cmd.lba()) * longint'(block_bytes) + longint'(task_state.sent);
+    bit [7:0] payload[$];
+    if (length > din_segment && !cmd.manual) length = din_segment;
+    for (int i = 0; i < int'(length); i++) begin
+      bit [7:0] value = read_storage(task_state.lun, base + longint'(i));
+      payload.push_back(value);
+      cmd.read_data.push_back(value);
     end
-    out_q.push_back(upiu);
+    upiu = tb_upiu::make(TypeDataIn, 8'h00, task_state.lun, task_state.tag);
+    upiu.set_word2(task_state.sent);
+    upiu.set_data(payload);
+    task_state.sent += length;
+    data_in_packets++;
+    return upiu;
+  endfunction
+
+  function tb_upiu make_rtt(tb_dev_task task_state, int unsigned length);
+    tb_upiu upiu;
+    task_state.grant_index++;
+    if (!task_state.cmd.manual && length > task_state.transfer - task_state.granted) length = task_state.transfer - task_state.granted;
+    upiu = tb_upiu::make(TypeRtt, 8'h00, task_state.lun, task_state.tag);
+    upiu.set_word2(task_state.granted);
+    upiu.set_word3(length);
+    task_state.granted += length;
+    task_state.grant_end.push_back(task_state.granted);
+    rtt_packets++;
+    return upiu;
+  endfunction
+
+  function tb_upiu make_answer(tb_dev_task task_state);
+    task_state.answer_queued = 1'b1;
+    task_state.cmd.answer = task_state.answer;
+    return task_state.answer;
+  endfunction
+
+  // A packet that moves no state, with a recognizable payload
+  static function tb_upiu stray(bit [7:0] kind, bit [7:0] lun, bit [7:0] tag, int unsigned offset, int unsigned length);
+    tb_upiu upiu = tb_upiu::make(kind, 8'h00, lun, tag);
+    bit [7:0] payload[$];
+    for (int i = 0; i < int'(length); i++) payload.push_back(8'(i * 7 + 1));
+    upiu.set_word2(offset);
+    if (kind == TypeRtt) upiu.set_word3(length);
+    else if (length > 0) upiu.set_data(payload);
+    return upiu;
   endfunction
 
   // The tag is free for reuse once its answer has left the link model.
   function void packet_sent(tb_upiu upiu);
     int tag = int'(upiu.tag());
-    if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject) && live.exists(tag) && live[tag].answer == upiu)
+    delivered++;
+    if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject || upiu.kind() == TypeNopIn)
+        && live.exists(tag) && live[tag].answer == upiu) begin
+      answered[tag] = live[tag];
       live.delete(tag);
+    end
   endfunction
 endclass

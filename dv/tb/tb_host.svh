@@ -184,6 +184,12 @@ class tb_host;
     return new_command(sq, OpVerify10, lun, lba, blocks, DirNone, 0, response_length);
   endfunction
 
+  function tb_cmd nop_out(int sq, bit [7:0] lun, int unsigned response_length = 0);
+    tb_cmd cmd = new_command(sq, 8'h00, lun, 0, 0, DirNone, 0, response_length);
+    cmd.desc.kind = 2'd2;
+    return cmd;
+  endfunction
+
   // SUBMISSION
   // Waits for a free slot, places the descriptor and rings the doorbell
   // unless the caller batches doorbells.
@@ -311,6 +317,21 @@ class tb_host;
       end
     end
   endtask
+
+  // Entries written but not yet consumed
+  function int unsigned waiting(int cq);
+    int unsigned count = 0;
+    int unsigned index = cq_head[cq];
+    bit phase = cq_phase[cq];
+    while (count < cq_size[cq]) begin
+      longint unsigned address = cq_base[cq] + 64'(index) * 64'(CplBytes);
+      if ((mem.read8(address + 64'd3) & 8'h01) != 8'(phase)) break;
+      count++;
+      index = (index + 1) % cq_size[cq];
+      if (index == 0) phase = !phase;
+    end
+    return count;
+  endfunction
 
   function bit pending(int cq);
     longint unsigned address = cq_base[cq] + 64'(cq_head[cq]) * 64'(CplBytes);

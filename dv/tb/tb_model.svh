@@ -76,14 +76,17 @@ class tb_model;
     predict(cmd, status, response, flags, residual);
     tb_log::check(entry.status == status, $sformatf("model: %s status 0x%02x, expected 0x%02x", where, entry.status, status));
     tb_log::check(entry.response == response, $sformatf("model: %s response 0x%02x, expected 0x%02x", where, entry.response, response));
-    tb_log::check(entry.error_code == cmd.expected_error, $sformatf("model: %s error 0x%02x, expected 0x%02x", where, entry.error_code, cmd.expected_error));
+    if (cmd.allowed_errors.size() > 0)
+      tb_log::check(cmd.allowed_errors.find_first_index(x) with (x == entry.error_code).size() > 0, $sformatf("model: %s error 0x%02x, expected one of %p", where, entry.error_code, cmd.allowed_errors));
+    else
+      tb_log::check(entry.error_code == cmd.expected_error, $sformatf("model: %s error 0x%02x, expected 0x%02x", where, entry.error_code, cmd.expected_error));
     tb_log::check(entry.flags == flags, $sformatf("model: %s flags 0x%02x, expected 0x%02x", where, entry.flags, flags));
     tb_log::check(entry.residual == residual, $sformatf("model: %s residual %0d, expected %0d", where, entry.residual, residual));
 
-    if (!cmd.not_sent && cmd.desc.direction == DirWrite)
+    if (!cmd.not_sent && !cmd.any_transfer && cmd.desc.direction == DirWrite)
       tb_log::check(cmd.data_out_bytes == cmd.expected_transfer,
                     $sformatf("model: %s completed after %0d of %0d Data Out bytes", where, cmd.data_out_bytes, cmd.expected_transfer));
-    if (!cmd.not_sent && cmd.desc.direction == DirRead)
+    if (!cmd.not_sent && !cmd.any_transfer && cmd.desc.direction == DirRead)
       tb_log::check(cmd.read_data.size() == cmd.expected_transfer,
                     $sformatf("model: %s completed after %0d of %0d Data In bytes", where, cmd.read_data.size(), cmd.expected_transfer));
 
@@ -102,11 +105,12 @@ class tb_model;
     int unsigned response_bytes;
     bit ok = 1'b1;
 
-    if (cmd.desc.direction == DirRead) begin
+    if (cmd.desc.direction == DirRead && !cmd.skip_read_image) begin
+      int unsigned landed = cmd.data_dropped ? 0 : cmd.read_data.size();
       foreach (cmd.entries[e]) begin
         for (int unsigned i = 0; i < cmd.entries[e].length; i++) begin
           longint unsigned address = cmd.entries[e].address + 64'(i);
-          bit [7:0] expected = position < cmd.read_data.size() ? cmd.read_data[position] : tb_mem::background(address);
+          bit [7:0] expected = position < landed ? cmd.read_data[position] : tb_mem::background(address);
           bit [7:0] seen = mem.read8(address);
           if (seen != expected) begin
             tb_log::error($sformatf("model: %s read byte %0d at 0x%0h is 0x%02x, expected 0x%02x",
@@ -119,15 +123,15 @@ class tb_model;
     end
 
     response_bytes = 0;
-    if (!cmd.not_sent && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
+    if (!cmd.not_sent && !cmd.response_dropped && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
       response_bytes = cmd.answer.bytes.size();
     for (int unsigned i = 0; i < cmd.desc.response_length; i++) begin
       longint unsigned address = cmd.desc.response_address + 64'(i);
       bit [7:0] expected = i < response_bytes ? cmd.answer.bytes[i] : tb_mem::background(address);
       bit [7:0] seen = mem.read8(address);
       if (seen != expected) begin
-        tb_log::error($sformatf("model: %s response buffer byte %0d is 0x%02x, expected 0x%02x",
-                                cmd.describe(), i, seen, expected));
+        tb_log::error($sformatf("model: %s response buffer byte %0d is 0x%02x, expected 0x%02x (unwritten 0x%02x)",
+                                cmd.describe(), i, seen, expected, tb_mem::background(address)));
         return 1'b0;
       end
     end

@@ -7,6 +7,7 @@ class tb_tests;
   tb_host host;
   int unsigned next_lba = 64;
   int unsigned expected_log_errors;
+  int unsigned expected_late;
   bit log_count_unknown;                     // the error count is not part of the test
   int unsigned submitters;
 
@@ -23,7 +24,7 @@ class tb_tests;
     host = new(vif, regs, g_mem, device, model, streams[4]);
   endfunction
 
-  task run(string name);
+  virtual task run(string name);
     case (name)
       "read_96k": read_96k();
       "write_64k": write_64k();
@@ -34,6 +35,20 @@ class tb_tests;
       "reset_mid_traffic": reset_mid_traffic();
       "tag_limit_one": tag_limit_one();
       "descriptor_checks": descriptor_checks();
+      "rtt_back_to_back": rtt_back_to_back();
+      "write_early_answer": write_early_answer();
+      "din_past_length": din_bad_offset(1'b1);
+      "din_skipped_offset": din_bad_offset(1'b0);
+      "answer_kind_mismatch": answer_kind_mismatch();
+      "reject_tm_request": reject_tm_request();
+      "cq_full": cq_full();
+      "doorbell_race": doorbell_race();
+      "idle_disable": idle_disable();
+      "dout_read_error": dout_read_error();
+      "axi_errors": axi_errors();
+      "malformed_packets": malformed_packets();
+      "late_traffic": late_traffic();
+      "interrupts": interrupts();
       default: tb_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -150,7 +165,7 @@ class tb_tests;
     end while (value[0] !== 1'b1 && tries < 50);
     tb_log::check(value[1:0] == 2'b01, $sformatf("STATUS reads 0x%08x after the last completion, expected IDLE", value));
     if (!log_count_unknown) regs.expect_read(RegErrCount, expected_log_errors, 32'hFFFF_FFFF, "ERR_COUNT");
-    regs.expect_read(RegLateCount, 32'h0, 32'hFFFF_FFFF, "LATE_COUNT");
+    regs.expect_read(RegLateCount, expected_late, 32'hFFFF_FFFF, "LATE_COUNT");
     for (int q = 0; q < MaxQueues; q++) begin
       if (host.cq_on[q])
         regs.expect_read(tb_host::cq_reg(q, QPointer), {15'd0, host.cq_phase[q], 4'd0, 12'(host.cq_head[q])}, 32'h0001_0FFF, $sformatf("CQ%0d_TAIL", q));
@@ -441,4 +456,6 @@ class tb_tests;
     end
     finish(2000000);
   endtask
+
+  `include "tb_corner_tests.svh"
 endclass

@@ -98,6 +98,14 @@ module tb_top;
     end
   end
 
+  // PORT MONITOR
+  always @(posedge clk) begin
+    if (g_perf_monitor != null) begin
+      g_perf_monitor.sample(rst_n, rx_valid, rx_ready, rx_data, rx_last, tx_valid, tx_ready, tx_data, tx_last);
+      g_perf_monitor.sample_axi(rst_n, axi_req, axi_rsp);
+    end
+  end
+
   // WATCHDOG
   tb_tests tests;
   longint unsigned cycles;
@@ -115,6 +123,7 @@ module tb_top;
     string name;
     longint unsigned seed;
     longint unsigned limit;
+    tb_perf perf;
 
     ctl.rst_n = 1'b1;
     ctl.axil_req = '0;
@@ -124,7 +133,12 @@ module tb_top;
     g_cfg = new(seed);
     if (name == "rw_random" || name == "rw_one_queue") g_cfg.watchdog_cycles = 3_000_000;
     if ($value$plusargs("WATCHDOG=%d", limit)) g_cfg.watchdog_cycles = limit;
-    tests = new(ctl, seed);
+    if (name.len() > 5 && name.substr(0, 4) == "perf_") begin
+      perf = new(ctl, seed);
+      tests = perf;
+    end else begin
+      tests = new(ctl, seed);
+    end
     $display("test %s seed %0d", name, seed);
 
     if (!$value$plusargs("RESET_CYCLES=%d", limit)) limit = 10;

@@ -79,12 +79,14 @@ package tb_top_pkg;
   typedef class tb_cfg;
   typedef class tb_mem;
   typedef class tb_device;
+  typedef class tb_perf_monitor;
 
   // Shared with the bus and link models
   tb_cfg g_cfg;
   tb_mem g_mem;
   tb_device g_device;
   bit [MaxQueues-1:0] g_irq_allowed;
+  tb_perf_monitor g_perf_monitor;
 
   `include "tb_rng.svh"
   `include "tb_log.svh"
@@ -103,5 +105,7 @@ package tb_top_pkg;
   `include "tb_model.svh"
   `include "tb_host.svh"
   `include "tb_tests.svh"
+  `include "tb_perf_monitor.svh"
+  `include "tb_perf.svh"
 
 endpackage
