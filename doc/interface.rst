@@ -596,7 +596,10 @@ Writes
 Each RTT grants the bytes from its offset for its count. It must start where
 the tag's previous grant ended (0 for the first) and stay within the expected
 length, and a tag may hold at most GRANT_LIMIT grants not yet fully sent.
-Grants are served in the order their RTTs arrived. A grant of count C at
+Grants are served in the order their RTTs arrived. Once a command is
+answered, its grants are discarded at the next segment boundary: a Data Out
+segment already started finishes, and no further segment of the command
+starts. A grant of count C at
 offset O leaves as Data Out UPIUs at offsets O, O + S, O + 2S and so on, each
 min(S, bytes left) long, where S is DOUT_SEG. All segments of one grant leave
 before the first segment of the next grant. The engine sends Data Out only
@@ -695,7 +698,8 @@ is also logged in ERR_LOG.
        write dropped (reads return zeros)
      - 0x20
    * - AXI error on a scatter list read
-     - error on the command, its data dropped
+     - error on the command, its data and its response buffer write
+       dropped
      - 0x21
    * - AXI error on a descriptor read
      - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
@@ -722,6 +726,11 @@ An answer cut short writes its response buffer padded with zeros and does not
 answer the command. A Data In cut short still moves the expected offset by its
 full length. Errors are logged at the packet's last beat, in packet order, and
 for a receive error that names no tag the log's tag field holds header byte 3.
+
+A Data In or RTT dropped by a check does not move the command's expected
+offset. AXI data and scatter list errors are logged by the DMA (source 2),
+descriptor read errors by the fetcher (source 0) and entry write errors by
+the completion writer (source 3, naming the command's tag).
 
 The stream is never stalled by an error, and a command with an error still
 completes once it is answered.

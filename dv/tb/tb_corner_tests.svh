@@ -536,6 +536,7 @@
     g_cfg.add_error(cmd.desc.scatter_address, 64'(ScatterEntryBytes) * 64'(cmd.entries.size()), 2'b10, 1'b1, 1'b0);
     cmd.expected_error = 8'h21;
     cmd.data_dropped = 1'b1;
+    cmd.response_dropped = 1'b1;
     host.submit(cmd);
     wait_completed(cmd);
     expect_log(8'h21, -1, 1, -1, "a scatter list read error");
