@@ -129,7 +129,13 @@ synth: check-filelist
 
 # MODELS
 model:
-	$(MAKE) -C dv/model
+	$(MAKE) -C dv/model model BUILD=$(abspath $(BUILD))/model
+
+# FORMAL
+.PHONY: formal
+
+formal:
+	@bash dv/formal/run.sh $(BUILD)/formal
 
 # TOOLS
 OPEN_TOOLS := make python3 verilator slang verible-verilog-format g++ perl
