@@ -763,3 +763,50 @@ Where requests meet
      - order free (round robin across CQs)
    * - a queue disabled while its descriptors are in the engine
      - those commands run to completion
+
+Task management
+---------------
+
+Task management is not in this version: the engine sends no Task Management
+Request, and it drops and logs a Task Management Response or a Reject of a
+Task Management Request (code 0x19). The rules below are part of the
+specification for the task management unit. The protocol models in
+``doc/protocol_model.rst`` fixed them.
+
+- Slots 0 to 6 belong to software and slot 7 to timeout escalation. A
+  request's tag field carries the slot number in bits 2:0 and a per-slot
+  sequence number in bits 7:3. An answer or Reject carrying the sequence
+  number of a request that has timed out is dropped, and that request is
+  forgotten. A slot takes a new request only with a sequence number that
+  has no timed-out request outstanding.
+- A Reject whose rejected type is Task Management Request ends its slot with
+  a non-success result and never answers the command tag with the same
+  number.
+- Every slot has a request timeout, handled as a non-success result that
+  releases the slot's scope. The device-lost verdict ends every busy slot.
+- Logical Unit Reset and Clear Task Set scope live, sent, unanswered SCSI
+  commands of their LUN byte. Target Reset scopes every live, sent,
+  unanswered tag. Abort Task or Query Task naming a Query or NOP OUT
+  completes locally as not found, and an expired Query or NOP OUT is
+  escalated straight to Target Reset.
+- A command counts as sent from the cycle its first beat is offered on the
+  transmit stream. The transmit builder drops an unsent command whose tag is
+  aborting or already answered.
+- The aborting mark of a tag is the OR of the scope bits of the aborting
+  slots that hold it, so one slot's result never clears another slot's
+  abort. A Query Task result releases its scope and never answers the tag.
+- FUNCTION COMPLETE or FUNCTION SUCCEEDED for an abort, reset or clear
+  answers every scoped tag that is not yet answered, with response 0x81
+  (aborted). The first answer for a tag wins.
+- After a non-success result, a scoped tag that lost traffic (a dropped RTT,
+  a discarded grant, a dropped unsent command) is marked expired at once,
+  and the other scoped tags restart their timer. An RTT for a tag that has
+  lost traffic is dropped.
+- Escalation ends on a local not-found result. After a non-success result, a
+  Reject or a timeout it steps up (Abort Task, Logical Unit Reset, Target
+  Reset, device lost) only if the escalated tag is still in slot 7's scope
+  and unanswered, checked before the scope is released.
+- A tag retires only when the device has answered or a task management
+  result has answered it, its DMA has drained, it holds no grant, the
+  transmit builder holds no command entry for it, no list read of it is
+  outstanding and no slot has it in scope.
