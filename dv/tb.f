@@ -7,3 +7,4 @@ dv/tb/tb_axi_mem.sv
 dv/tb/tb_link_sink.sv
 dv/tb/tb_link_source.sv
 dv/tb/tb_top.sv
+dv/formal/mo_fv_props.sv

@@ -1,0 +1,31 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 15
+cover: mode cover
+cover: depth 15
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS --top mo_fv_cpl_once \
+  mo_pkg.sv mo_ram_pkg.sv mo_fifo.sv mo_rr_arb.sv mo_ram_2p.sv mo_ram_tp_macro.sv \
+  mo_cpl.sv mo_cpl_coal.sv mo_cpl_list.sv mo_fv_cpl_once.sv
+prep -top mo_fv_cpl_once
+
+[files]
+../../rtl/pkg/mo_pkg.sv
+../../rtl/common/mo_ram_pkg.sv
+../../rtl/common/mo_fifo.sv
+../../rtl/common/mo_rr_arb.sv
+../../rtl/common/mo_ram_2p.sv
+../../rtl/common/mo_ram_tp_macro.sv
+../../rtl/cpl/mo_cpl.sv
+../../rtl/cpl/mo_cpl_coal.sv
+../../rtl/cpl/mo_cpl_list.sv
+mo_fv_cpl_once.sv
