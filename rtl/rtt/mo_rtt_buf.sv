@@ -160,12 +160,16 @@ module mo_rtt_buf
   logic                     wr_req;
   logic      [         1:0] commit_step;  // slots made readable by this write
   logic      [ RowBits-1:0] wr_data;
+  logic      [SlotBits-1:0] beat_data;
   logic                     seg_err_q;
 
   assign wr_upper = wr_slot_q[0];
   assign seg_end_beat = beat_valid_q && beat_q.last && req_head.seg_end;
   assign wr_req = beat_valid_q && (wr_upper || seg_end_beat);
-  assign wr_data = {beat_q.data, wr_upper ? asm_q : beat_q.data};
+  // The requests after a failed one still return source data, so every beat
+  // after the error is zeroed up to the segment end.
+  assign beat_data = seg_err_q ? '0 : beat_q.data;
+  assign wr_data = {beat_data, wr_upper ? asm_q : beat_data};
   assign req_pop = beat_valid_q && beat_q.last;
   assign commit_step = wr_slot_q[1:0] + 2'd1 - commit_q[1:0];
 
@@ -185,7 +189,7 @@ module mo_rtt_buf
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_q && !wr_upper) begin
-      asm_q <= beat_q.data;
+      asm_q <= beat_data;
     end
   end
 

@@ -317,6 +317,7 @@ module mo_rx_check
       err_code   = ErrRxMalformed;
       err_on_tag = 1'b1;
     end else if (is_din) begin
+      check_len  = 1'b1;
       err_on_tag = 1'b1;
       if (row_q.dir != DirRead) begin
         err_code = ErrRxDir;
@@ -329,10 +330,10 @@ module mo_rx_check
       end else begin
         err_on_tag = 1'b0;
         route      = RouteData;
-        check_len  = 1'b1;
         write_back = 1'b1;
       end
     end else if (is_rtt) begin
+      check_len  = 1'b1;
       err_on_tag = 1'b1;
       if (row_q.dir != DirWrite) begin
         err_code = ErrRxDir;
@@ -348,11 +349,11 @@ module mo_rx_check
         err_code = ErrRxRttAborting;
       end else begin
         err_on_tag = 1'b0;
-        check_len  = 1'b1;
         pass_grant = 1'b1;
         write_back = 1'b1;
       end
     end else if (!kind_match) begin
+      check_len  = 1'b1;
       err_code   = ErrRxAnswerKind;
       err_on_tag = 1'b1;
     end else begin

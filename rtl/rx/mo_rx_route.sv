@@ -189,6 +189,8 @@ module mo_rx_route
 
   // ERRORS
   // Every packet reports at its own end, so the error log follows packet order.
+  // Framing is checked ahead of the header checks, so a body that ends early or
+  // runs long replaces the code they decided.
   assign late_o = done && cmd_i.late;
   assign err_valid_o = done && (malformed || cmd_i.err_code != ErrNone);
   assign err_o = '{
@@ -208,8 +210,11 @@ module mo_rx_route
   assert property (start_pad |-> route);
   next_step_a :
   assert property (beats_plus_two_q == beats_plus_one_q + 1'b1);
-  one_error_a :
-  assert property (done && cmd_i.err_code != ErrNone |-> !malformed);
+  header_error_unchecked_a :
+  assert property (done && cmd_i.check_len |-> !cmd_i.late
+                   && !(cmd_i.err_code inside {ErrRxMalformed, ErrRxUnknownType, ErrRxUnexpected}));
+  framing_first_a :
+  assert property (err_valid_o && malformed |-> err_o.code == ErrRxMalformed && err_o.tag_valid);
   checked_length_a :
   assert property (go && first && cmd_i.check_len |-> cmd_i.total_beats >= 4);
   load_free_a :

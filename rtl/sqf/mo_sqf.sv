@@ -248,7 +248,7 @@ module mo_sqf
       if (pop && pop_failed) begin
         err_q.code      <= ErrAxiDesc;
         err_q.tag_valid <= 1'b0;
-        err_q.tag       <= '0;
+        err_q.tag       <= tag_t'(pop_qid);
         err_q.info      <= 16'(pop_qid);
       end
     end
