@@ -711,9 +711,10 @@ is also logged in ERR_LOG.
        is disabled, logged
      - 0x23
    * - read error on Data Out after its header has gone out
-     - packet completed with zero bytes to its declared length, error on the
-       command, the rest of the grant and the command's later grants
-       discarded. A segment whose header has not gone out is not sent
+     - packet completed with zero bytes to its declared length, the rest of
+       the grant and the command's later grants discarded, logged after the
+       read error's own 0x20 entry, which stays the command's error code. A
+       segment whose header has not gone out is not sent
      - 0x24
 
 The checks are made in this order, and the first failure decides: header cut

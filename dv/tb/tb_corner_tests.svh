@@ -434,12 +434,15 @@
       tb_log::check(bad == 0, $sformatf("Data Out at offset %0d: %0d bytes neither the source data nor the zero fill after the error at %0d%s",
                                         offset, bad, error_offset, first_bad));
     end
-    victim.expected_error = header_out ? 8'h24 : 8'h20;
+    // The read error itself is the command's first error, and a zero fill is logged after it.
+    victim.expected_error = 8'h20;
+    victim.response_dropped = 1'b1;
     tb_log::info($sformatf("dout_read_error: %0d segments sent, error segment %s", victim.data_out_log.size(), header_out ? "sent with zeros" : "not sent"));
 
     device.push(device.make_answer(victim_task));
     wait_completed(victim);
-    expect_log(victim.expected_error, victim_task.tag, 1, -1, "a read error under Data Out");
+    expect_log(8'h20, victim_task.tag, 1, 2, "a read error under Data Out");
+    if (header_out) expect_log(8'h24, victim_task.tag, 1, 4, "the zero fill of a Data Out segment");
     finish(300000);
     g_cfg.error_ranges.delete();
   endtask
