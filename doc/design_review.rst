@@ -1,0 +1,219 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan added six more
+cases (R2-1 to R2-6). Each row gives the case, its severity, the fix taken
+and the test, proof or run that covers it. "Planned" means the unit or the
+test is not built yet, and the case is in the test plan
+(``doc/test_plan.rst``).
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - An answered, drained tag stays ready while its entry write is in
+       flight, so a round-robin picker takes it twice.
+     - serious
+     - A retiring flag set by the pick and cleared by the free; the picker
+       cancels a first-stage candidate equal to the second-stage pick.
+     - proof ``tm_retire`` (one record per allocation); ``mo_tm``
+       assertion that no tag is picked twice, in every test; ``rw_random``
+   * - DR-2
+     - A Data In burst that spans a packet end waits for the tag's next
+       packet while other tags' data queues behind it.
+     - serious
+     - Every burst ends and the realigner flushes at each Data In packet
+       end.
+     - ``rw_random`` (interleaved tags, odd alignment); DMA unit bench
+       ``dma_random``
+   * - DR-3
+     - Two RTTs for one tag four cycles apart: the second lookup reads a
+       stale next-grant offset and is dropped.
+     - serious
+     - Every receive-table update in flight is forwarded to a lookup of the
+       same tag.
+     - ``rtt_back_to_back``; ``write_64k``
+   * - DR-4
+     - A Response with sense data reaches recovery before its data writes,
+       so the entry lands before the sense data.
+     - serious
+     - The DMA busy count rises at hand-over, and the answer is sent after
+       the packet's last beat.
+     - ``check_condition`` (memory checked when the entry is seen)
+   * - DR-5
+     - A fetcher clears a work bit from a stale tail while a doorbell sets
+       it, and the queue is never picked again.
+     - serious
+     - Work is derived every cycle from the doorbell-owned tail and the
+       fetcher-owned fetch head.
+     - ``doorbell_race``
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-6
+     - A read error in the middle of a Data Out segment leaves a packet
+       that declared its length unfinished, and transmit hangs.
+     - serious
+     - The packet is padded with zeros to its length, the error is recorded
+       and the tag's later grants are discarded. Escalation by Abort Task
+       is planned with task management.
+     - ``dout_read_error``
+   * - DR-7
+     - A failed abort answer resumes a tag whose RTT was dropped, and the
+       tag is never reported again.
+     - serious
+     - A non-success answer moves the escalation ladder on, and a tag that
+       lost traffic while aborting is marked expired again.
+     - planned (task management)
+   * - DR-8
+     - A second expiry is lost while the escalation slot is busy.
+     - serious
+     - Sticky per-tag expired flag and a picker that feeds slot 7.
+     - planned (task management)
+   * - DR-9
+     - A grant queued for a tag answered early is still served, and the
+       device's Reject of that Data Out completes the tag's next command.
+     - serious
+     - An answered or aborting tag's grants are discarded at the next
+       segment boundary, and later RTTs are late traffic.
+     - ``write_early_answer``
+   * - DR-10
+     - Idle rises while a descriptor read is in flight, and software
+       reconfigures the queue under it.
+     - serious
+     - Idle also needs an empty prefetch buffer, no read in flight, no
+       pending completion and no busy slot.
+     - ``idle_disable``
+   * - DR-11
+     - A Command stalled on the link when a reset walk starts is read as
+       unsent and escapes the reset.
+     - moderate
+     - A command counts as sent from its first accepted beat
+       (``cmd_sent``).
+     - planned (task management)
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-12
+     - Serialised walks miss the 300-cycle Logical Unit Reset bound.
+     - serious
+     - One shared sweep with slots joining mid-pass; walk fields in
+       flip-flops.
+     - planned (task management)
+   * - DR-13
+     - One-port buffers with 128-bit rows can't carry 8 bytes per cycle at
+       odd alignment.
+     - serious
+     - The Data Out buffer uses 256-bit rows with an assembly register. The
+       Data In buffer uses a one-read, one-write RAM with 128-bit rows,
+       which carries 16 bytes each way per cycle.
+     - ``perf_read_q1``, ``perf_read_q32``, ``perf_write_fill_q1``,
+       ``perf_write_fill_q32``; DMA unit bench ``dma_perf``
+   * - DR-14
+     - An 8-descriptor read ahead of a new grant's first read overruns the
+       RTT to Data Out budget.
+     - serious
+     - Descriptor and list reads of at most 4 beats, and the first read of a
+       new grant jumps the AR queue.
+     - ``perf_write_latency_q1``, ``perf_write_latency_q32``,
+       ``perf_write_latency_busy`` (target missed, see the known issues)
+   * - DR-15
+     - One list entry of lookahead is below the bandwidth-delay product with
+       512-byte entries.
+     - moderate
+     - Eight entries cached per tag, refilled four at a time.
+     - DMA unit bench ``dma_perf`` (512-byte entries)
+   * - DR-16
+     - A 16-bit stamp wrap can hide an expired tag.
+     - moderate
+     - Prescaler of at least 256 cycles, timeout of at most 32,767 ticks,
+       sticky expired flag.
+     - planned (per-tag timer)
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A Reject of a task management request echoes the slot number, and
+       completes the command tag with the same number.
+     - serious
+     - The Reject header carries the rejected transaction type (byte 16). A
+       Reject of a Task Management Request never answers a command.
+     - ``reject_tm_request``
+   * - R2-2
+     - An unanswered software task management request holds its scoped tags
+       for ever.
+     - serious
+     - Slots 0 to 6 get a timeout handled as a non-success result, and the
+       device-lost path ends every busy slot.
+     - planned (task management)
+   * - R2-3
+     - A Logical Unit Reset aborts a Query on the same LUN byte, and the
+       late Query Response completes a new command on that tag.
+     - serious
+     - Resets scope SCSI commands only, and an answer whose type does not
+       match the tag's kind is dropped with an error.
+     - ``answer_kind_mismatch``; the reset part is planned
+   * - R2-4
+     - A tag retires while its command still waits in the transmit builder
+       or a list read is outstanding, and the stale entry is sent for the
+       next command on that tag.
+     - serious
+     - Two more retire conditions: no command entry held for the tag, and
+       no list read outstanding (part of the DMA busy bit).
+     - message model rule 6; ``rw_random``; the abort case is planned
+       (``tm_abort_unsent_command``)
+   * - R2-5
+     - A Response that races an escalation step still moves the ladder to a
+       Logical Unit Reset.
+     - serious
+     - Escalation ends on a local not-found result, and steps up only if the
+       scoped tag is still unanswered.
+     - planned (task management)
+   * - R2-6
+     - The SQ head counts issued reads, so software reuses a slot whose
+       read is still in flight.
+     - serious
+     - A stored head per queue that advances in order as descriptors
+       arrive, reported in completion entries.
+     - message model rule 9; every test's SQ head check; ``rw_random``
