@@ -404,8 +404,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0004
      - VERSION
      - RO
-     - 0x00010000
-     - 0x00010000
+     - 0x00020000
+     - 0x00020000
    * - 0x0008
      - CAPS
      - RO
@@ -442,6 +442,16 @@ queues at or above the configured number, read as 0 and ignore writes.
      - RW
      - [4:0] CQ for task management and queue event entries
      - 0
+   * - 0x0028
+     - INT_CAUSE
+     - RW1C
+     - [0] ERROR, [1] FATAL, [2] HALT, [3] TM
+     - 0
+   * - 0x002C
+     - INT_MASK
+     - RW
+     - same bits as INT_CAUSE
+     - 0
    * - 0x0030
      - ERR_COUNT
      - RO
@@ -462,11 +472,26 @@ queues at or above the configured number, read as 0 and ignore writes.
      - RO
      - late traffic packets dropped, saturating
      - 0
+   * - 0x0040
+     - TICK
+     - RW
+     - [15:0] cycles per timer tick, clamped to 256 to 65,535
+     - 4096
+   * - 0x0044
+     - CMD_TIMEOUT
+     - RW
+     - [14:0] command timeout in ticks, 0 for none
+     - 0
+   * - 0x0048
+     - TM_TIMEOUT
+     - RW
+     - [14:0] task management request timeout in ticks, 0 is stored as 1
+     - 1024
 
 TAG_LIMIT takes a write only while CTRL.ENABLE is 0 and STATUS.IDLE is 1.
 The error log holds 16 entries. The source field names the unit that saw the
 error (0 fetcher, 1 receive parser, 2 DMA, 3 completion writer, 4 RTT
-engine, 5 register block). Events raised in one cycle are logged in source
+engine, 5 register block, 6 recovery). Events raised in one cycle are logged in source
 order. For an error that names no tag, the tag field holds the queue number
 (plus 0x20 for a CQ) and the tag valid bit is 0.
 
@@ -571,7 +596,8 @@ never lost, and the fetcher sees the new tail within a few cycles.
 
 Clearing CTRL.ENABLE stops fetching. Descriptors already fetched run to
 completion. STATUS.IDLE is 1 only when no tag is live, no descriptor is
-prefetched or being read and no completion is pending.
+prefetched or being read, no completion is pending and no task management
+slot is busy.
 
 Allocation
 ~~~~~~~~~~
@@ -677,6 +703,10 @@ is also logged in ERR_LOG.
    * - RTT while the tag already holds GRANT_LIMIT grants
      - same
      - 0x14
+   * - RTT for a tag that is aborting or has lost traffic (see Task
+       management)
+     - RTT dropped, error on the command
+     - 0x18
    * - answer type that does not match the command's kind (for example a
        NOP IN for a SCSI command)
      - same
@@ -689,10 +719,10 @@ is also logged in ERR_LOG.
    * - unknown transaction type
      - packet dropped up to its last beat, logged
      - 0x17
-   * - Task Management Response, or Reject of a Task Management Request
-     - dropped and logged, because this version sends no task management
-       requests
-     - 0x19
+   * - Task Management Response or Reject of a Task Management Request
+       whose slot is idle or whose sequence number is not the one in flight
+     - packet dropped, LATE_COUNT incremented, nothing logged
+     -
    * - AXI error on a data write or read
      - error on the command, the rest of its data and its response buffer
        write dropped (reads return zeros)
@@ -718,10 +748,10 @@ is also logged in ERR_LOG.
      - 0x24
 
 The checks are made in this order, and the first failure decides: header cut
-short, unknown type (including a type byte with bit 7 or 6 set), Task
-Management Response or Reject of a Task Management Request, late traffic,
+short, unknown type (including a type byte with bit 7 or 6 set), late traffic,
 data segment framing, then for Data In and RTT the direction, zero length,
-offset, length, grant limit and, for an RTT, an aborting tag. A Response,
+offset, length, grant limit and, for an RTT, an aborting tag or one that
+has lost traffic. A Response,
 Query Response or Reject with a data segment of 64 KiB or more is malformed.
 An answer cut short writes its response buffer padded with zeros and does not
 answer the command. A Data In cut short still moves the expected offset by its
@@ -759,55 +789,245 @@ Where requests meet
    * - RTT while earlier grants of the tag are still being sent
      - queued, up to GRANT_LIMIT per tag
    * - Command UPIUs and Data Out waiting together
-     - they alternate packet by packet
+     - they alternate packet by packet, after any Task Management Request
    * - entries of several commands ready for one or several CQs
      - order free (round robin across CQs)
    * - a queue disabled while its descriptors are in the engine
      - those commands run to completion
 
-Task management
----------------
+Task management and recovery
+----------------------------
 
-Task management is not in this version: the engine sends no Task Management
-Request, and it drops and logs a Task Management Response or a Reject of a
-Task Management Request (code 0x19). The rules below are part of the
-specification for the task management unit. The protocol models in
-``doc/protocol_model.rst`` fixed them.
+The engine has eight task management slots. Slots 0 to 6 belong to software
+and slot 7 to timeout escalation. Each slot holds at most one request.
 
-- Slots 0 to 6 belong to software and slot 7 to timeout escalation. A
-  request's tag field carries the slot number in bits 2:0 and a per-slot
-  sequence number in bits 7:3. An answer or Reject carrying the sequence
-  number of a request that has timed out is dropped, and that request is
-  forgotten. A slot takes a new request only with a sequence number that
-  has no timed-out request outstanding.
-- A Reject whose rejected type is Task Management Request ends its slot with
-  a non-success result and never answers the command tag with the same
-  number.
-- Every slot has a request timeout, handled as a non-success result that
-  releases the slot's scope. The device-lost verdict ends every busy slot.
-- Logical Unit Reset and Clear Task Set scope live, sent, unanswered SCSI
-  commands of their LUN byte. Target Reset scopes every live, sent,
-  unanswered tag. Abort Task or Query Task naming a Query or NOP OUT
-  completes locally as not found, and an expired Query or NOP OUT is
-  escalated straight to Target Reset.
-- A command counts as sent from the cycle its first beat is offered on the
-  transmit stream. The transmit builder drops an unsent command whose tag is
-  aborting or already answered.
-- The aborting mark of a tag is the OR of the scope bits of the aborting
-  slots that hold it, so one slot's result never clears another slot's
-  abort. A Query Task result releases its scope and never answers the tag.
-- FUNCTION COMPLETE or FUNCTION SUCCEEDED for an abort, reset or clear
+Slot registers
+~~~~~~~~~~~~~~
+
+Slot s has its registers at 0x0100 + 0x10 x s. The request fields of slots 0
+to 6 take writes while the slot is idle. Slot 7 takes no writes, and its
+request fields read back the escalation request in progress or the last one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - slot + 0x00
+     - TM_REQ
+     - RW
+     - [7:0] function, [15:8] LUN byte, [20:16] SQ number
+     - 0
+   * - slot + 0x04
+     - TM_CMD_ID
+     - RW
+     - [15:0] command identifier
+     - 0
+   * - slot + 0x08
+     - TM_DOORBELL
+     - WO
+     - writing 1 to bit 0 starts the request, reads 0
+     -
+   * - slot + 0x0C
+     - TM_STATUS
+     - RO
+     - [0] BUSY, [3:1] OUTCOME, [15:8] service response
+     - 0
+
+A doorbell for a busy slot is ignored and logged with code 0x41 (source 5,
+the log's tag field holds the slot number). A slot is also busy while none
+of its sequence numbers is free (see below). BUSY rises in the cycle after
+the doorbell write is accepted. OUTCOME and the service response keep the
+result of the last request until the next doorbell.
+
+.. list-table:: OUTCOME values and the response byte of the entry
+   :header-rows: 1
+
+   * - OUTCOME
+     - Meaning
+     - Entry response
+   * - 1
+     - the device answered with a Task Management Response
+     - its service response
+   * - 2
+     - not found: no live, unanswered SCSI command matched
+     - 0x84
+   * - 3
+     - the device rejected the request
+     - 0x80
+   * - 4
+     - the request timed out
+     - 0x85
+   * - 5
+     - the device was declared lost
+     - 0x82
+   * - 6
+     - the function is not one of the five below, nothing sent
+     - 0x86
+
+Functions (our own codes, sent in header byte 4): Abort Task 0x01, Clear
+Task Set 0x04, Logical Unit Reset 0x08, Target Reset 0x10, Query Task 0x80.
+Service responses FUNCTION COMPLETE (0x00) and FUNCTION SUCCEEDED (0x08) are
+success. Every other value is a failure.
+
+Requests
+~~~~~~~~
+
+A doorbell makes the slot join the walk, which sweeps every tag and compares
+it with the criteria of every walking slot:
+
+- Abort Task and Query Task look for the live SCSI command with the slot's
+  SQ number and command identifier. Command identifiers must be unique among
+  the live commands of one SQ. A command that is not found, is already
+  answered or is a Query or NOP OUT ends the request locally with outcome 2,
+  and nothing is sent. A found Abort Task target is marked aborting and put
+  in the slot's scope, whether or not its Command has been sent. A found
+  Query Task target is put in the scope without the aborting mark.
+- Logical Unit Reset and Clear Task Set scope every live, unanswered SCSI
+  command with the slot's LUN byte that has been sent, and mark it aborting.
+- Target Reset scopes every live, unanswered command of any kind that has been
+  sent, and marks it aborting.
+
+A command counts as sent from the cycle its first beat is offered on the
+transmit stream. A walk over 256 tags ends within 300 cycles of the
+doorbell, however many slots walk at once. Then the request is sent as a Task
+Management Request UPIU: header byte 2 and byte 16 the LUN byte (the target's
+own for Abort Task and Query Task, 0 for Target Reset), byte 3 the slot
+number in bits 2:0 and the slot's sequence number in bits 7:3, byte 4 the
+function, byte 20 the target's task tag (Abort Task and Query Task), data
+segment length 0. Task Management Requests go before any Command, Query
+Request, NOP OUT or Data Out that has not started. From the doorbell until
+the request has been handed to the transmit side, no new Command, Query
+Request or NOP OUT starts.
+
+The transmit side drops a command that has not been sent when its tag is
+aborting or answered. A tag whose dropped command, dropped RTT or discarded
+grant came while it was aborting has lost traffic.
+
+Results
+~~~~~~~
+
+The device answers with a Task Management Response (byte 3 the request's task
+tag, byte 16 the service response) or a Reject whose byte 16 holds 0x04. An
+answer whose slot is idle or whose sequence number is not that of the request
+in flight is late traffic.
+
+- Success of Abort Task, Logical Unit Reset, Clear Task Set or Target Reset
   answers every scoped tag that is not yet answered, with response 0x81
-  (aborted). The first answer for a tag wins.
-- After a non-success result, a scoped tag that lost traffic (a dropped RTT,
-  a discarded grant, a dropped unsent command) is marked expired at once,
-  and the other scoped tags restart their timer. An RTT for a tag that has
-  lost traffic is dropped.
-- Escalation ends on a local not-found result. After a non-success result, a
-  Reject or a timeout it steps up (Abort Task, Logical Unit Reset, Target
-  Reset, device lost) only if the escalated tag is still in slot 7's scope
-  and unanswered, checked before the scope is released.
-- A tag retires only when the device has answered or a task management
-  result has answered it, its DMA has drained, it holds no grant, the
-  transmit builder holds no command entry for it, no list read of it is
-  outstanding and no slot has it in scope.
+  (aborted). The first answer of a tag wins: a Response that arrives before
+  this completes the command with its own status, and one after it is late
+  traffic.
+- A Query Task result never answers its tag.
+- After any other result (failure, Reject, timeout) a scoped tag that lost
+  traffic is marked expired at once, and the other scoped tags restart their
+  command timer.
+- Each result releases the slot's scope and posts a task management entry to
+  the CQ named by TM_CQ, then the slot is idle. A tag is aborting while any
+  slot other than a Query Task has it in scope.
+
+A scoped tag can't retire until its slot's result. The aborting mark does not
+stop Data In, which is still written. An RTT for an aborting tag, or for one
+that has lost traffic, is dropped with error 0x18 on the tag. Grants of an
+aborting or answered tag are discarded at the next segment boundary.
+
+Timeouts and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tick is TICK cycles. A request that has had no answer TM_TIMEOUT ticks after
+it was handed to the transmit side ends with outcome 4 and logs 0x42 (source
+6, the log's tag field the slot number). The timeout fires between TM_TIMEOUT
+and TM_TIMEOUT + 2 ticks after the hand-over.
+
+Every request of a slot takes the slot's next sequence number (0 to 31,
+then 0 again) that belongs to no timed-out request still outstanding. The
+answer of a timed-out request, when it comes, is dropped as late traffic and
+frees its number.
+
+Command timeout and escalation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While CMD_TIMEOUT is nonzero, every live, unanswered command is timed from its
+allocation (or from the restart above). It expires between CMD_TIMEOUT and
+CMD_TIMEOUT + 2 ticks later, records error 0x44 on the tag (the first error
+wins) and logs 0x44 (source 6). The expired mark is cleared when the tag is
+answered or reallocated.
+
+Whenever slot 7 is idle it takes an expired, live, unanswered tag and runs a
+ladder for it:
+
+1. Abort Task for the tag (skipped for a Query or NOP OUT, which start at
+   step 3).
+2. Logical Unit Reset of the tag's LUN byte.
+3. Target Reset.
+4. Device lost.
+
+A step scopes the escalated tag itself, sent or not, besides the tags its
+function scopes. After a failure, a Reject or a timeout the ladder moves to
+the next step only if the escalated tag is still in scope and unanswered.
+Otherwise, and after a success or a not-found, the ladder ends. Each step posts
+a task management entry with slot number 7.
+
+Device lost answers every live, unanswered tag with response 0x82, ends every
+busy slot with outcome 5, logs 0x43 (source 6) and sets STATUS.FATAL. The
+answered tags retire as their data drains. While FATAL is set, no descriptor
+is fetched, a tag allocated from the prefetch buffer is answered at once with
+response 0x82 and sent nothing, and doorbells of slots 0 to 6 end at once with
+outcome 5. Clearing CTRL.ENABLE clears FATAL.
+
+Task management entries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 1
+     - command identifier of the target (Abort Task, Query Task, and every
+       step of slot 7), otherwise 0
+   * - 2
+     - SQ number of the target, as above, otherwise 0
+   * - 3
+     - phase (bit 0), kind 1 (bits 3:1)
+   * - 4
+     - slot number (bits 2:0)
+   * - 6
+     - function
+   * - 7
+     - response, as in the OUTCOME table
+   * - 5, 8 to 15
+     - zero
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+INT_CAUSE.ERROR is set by every logged error, FATAL when the device is
+declared lost, HALT when an SQ halts and TM when a slot posts its entry.
+While INT_CAUSE AND INT_MASK is nonzero, the interrupt of the CQ named by
+TM_CQ is raised, besides its own coalesced interrupt. Writing 1 to a bit
+clears it.
+
+Where task management meets other traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Response and a successful abort or reset result for one tag
+     - the first to arrive answers the tag
+   * - doorbell of a second slot while a walk runs
+     - the slot joins the walk at its current position and ends after one lap
+   * - a tag in the scope of two slots
+     - aborting while either aborting slot holds it, retires after both
+       results
+   * - Task Management Request and a Data Out or Command waiting together
+     - the Task Management Request goes first
+   * - doorbell and the slot's own result in one cycle
+     - the doorbell is ignored and logged, because the slot is still busy
+   * - Command already offered on the transmit stream when a walk passes
+     - it counts as sent and is in scope

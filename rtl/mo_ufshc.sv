@@ -39,6 +39,7 @@ module mo_ufshc
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
 
   // CONFIGURATION AND STATUS
@@ -55,12 +56,18 @@ module mo_ufshc
   logic                             tag_idle;
   logic                             cpl_idle;
   logic                             rx_late;
+  logic                             tm_late;
+  logic                             tm_idle;
+  logic                             fatal;
+  logic                             event_irq;
 
   // ERROR EVENTS
   logic          [   NumErrSrc-1:0] err_valid;
   err_ev_t       [   NumErrSrc-1:0] err_ev;
   logic          [NumTagErrSrc-1:0] tag_err_valid;
   tag_err_t      [NumTagErrSrc-1:0] tag_err;
+  logic                             tm_err_valid;
+  err_ev_t                          tm_err;
 
   // DESCRIPTOR FETCH
   logic                             desc_rd_req_valid;
@@ -105,6 +112,8 @@ module mo_ufshc
   logic                             grant_done_valid;
   tag_t                             grant_done_tag;
   logic          [     NumTags-1:0] grant_held;
+  logic                             grant_lost_valid;
+  tag_t                             grant_lost_tag;
   logic                             din_hdr_valid;
   logic                             din_hdr_ready;
   din_hdr_t                         din_hdr;
@@ -113,6 +122,8 @@ module mo_ufshc
   link_beat_t                       din_beat;
   logic                             answer_valid;
   answer_t                          answer;
+  logic                             tm_resp_valid;
+  tm_resp_t                         tm_resp;
 
   // DATA OUT PATH
   logic                             dout_rd_valid;
@@ -131,12 +142,26 @@ module mo_ufshc
   logic          [     NumTags-1:0] tag_live;
   logic          [     NumTags-1:0] tag_answered;
   logic          [     NumTags-1:0] tag_aborting;
+  logic          [     NumTags-1:0] tag_rtt_block;
+  logic          [     NumTags-1:0] tag_cmd_drop;
   logic          [     NumTags-1:0] dma_busy;
   logic                             retire_valid;
   logic                             retire_ready;
   retire_t                          retire;
   logic                             free_valid;
   tag_t                             free_tag;
+
+  // TASK MANAGEMENT
+  tm_slot_req_t  [  NumTmSlots-1:0] tm_slot_req;
+  logic          [  NumTmSlots-1:0] tm_doorbell;
+  tm_slot_status_t [NumTmSlots-1:0] tm_status;
+  logic                             tm_req_valid;
+  logic                             tm_req_ready;
+  tm_req_t                          tm_req;
+  logic                             cmd_hold;
+  logic                             tm_cpl_valid;
+  logic                             tm_cpl_ready;
+  tm_cpl_t                          tm_cpl;
 
   // COMPLETION WRITES
   logic                             cpl_wr_valid;
@@ -171,9 +196,17 @@ module mo_ufshc
       .sqf_idle_i(sqf_idle),
       .tag_idle_i(tag_idle),
       .cpl_idle_i(cpl_idle),
-      .late_i(rx_late),
+      .tm_idle_i(tm_idle),
+      .fatal_i(fatal),
+      .late_i({tm_late, rx_late}),
       .err_valid_i(err_valid),
-      .err_i(err_ev)
+      .err_i(err_ev),
+      .tm_err_valid_i(tm_err_valid),
+      .tm_err_i(tm_err),
+      .tm_slot_req_o(tm_slot_req),
+      .tm_doorbell_o(tm_doorbell),
+      .tm_status_i(tm_status),
+      .event_irq_o(event_irq)
   );
 
   // SUBMISSION FETCHER
@@ -183,6 +216,7 @@ module mo_ufshc
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .glb_cfg_i(glb_cfg),
+      .fatal_i(fatal),
       .sq_cfg_i(sq_cfg),
       .sq_tail_i(sq_tail),
       .sq_head_o(sq_head),
@@ -243,7 +277,11 @@ module mo_ufshc
       .dout_beat_valid_i(dout_beat_valid),
       .dout_beat_ready_o(dout_beat_ready),
       .dout_beat_i(dout_beat),
-      .aborting_i(tag_aborting),
+      .tm_req_valid_i(tm_req_valid),
+      .tm_req_ready_o(tm_req_ready),
+      .tm_req_i(tm_req),
+      .cmd_hold_i(cmd_hold),
+      .cmd_drop_i(tag_cmd_drop),
       .cmd_sent_valid_o(cmd_sent_valid),
       .cmd_sent_tag_o(cmd_sent_tag),
       .cmd_done_valid_o(cmd_done_valid),
@@ -273,7 +311,7 @@ module mo_ufshc
       .alloc_i(alloc),
       .live_i(tag_live),
       .answered_i(tag_answered),
-      .aborting_i(tag_aborting),
+      .rtt_block_i(tag_rtt_block),
       .grant_valid_o(grant_valid),
       .grant_ready_i(grant_ready),
       .grant_o(grant),
@@ -288,6 +326,8 @@ module mo_ufshc
       .din_beat_o(din_beat),
       .answer_valid_o(answer_valid),
       .answer_o(answer),
+      .tm_resp_valid_o(tm_resp_valid),
+      .tm_resp_o(tm_resp),
       .tag_err_valid_o(tag_err_valid[TagErrSrcRx]),
       .tag_err_o(tag_err[TagErrSrcRx]),
       .late_o(rx_late),
@@ -351,6 +391,8 @@ module mo_ufshc
       .grant_i(grant),
       .grant_done_valid_o(grant_done_valid),
       .grant_done_tag_o(grant_done_tag),
+      .grant_lost_valid_o(grant_lost_valid),
+      .grant_lost_tag_o(grant_lost_tag),
       .answered_i(tag_answered),
       .aborting_i(tag_aborting),
       .dout_rd_valid_o(dout_rd_valid),
@@ -376,6 +418,10 @@ module mo_ufshc
   ) u_tm (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .glb_cfg_i(glb_cfg),
+      .tm_slot_req_i(tm_slot_req),
+      .tm_doorbell_i(tm_doorbell),
+      .tm_status_o(tm_status),
       .alloc_valid_i(alloc_fire),
       .alloc_ready_o(tm_alloc_ready),
       .alloc_i(alloc),
@@ -386,6 +432,10 @@ module mo_ufshc
       .cmd_done_dropped_i(cmd_done_dropped),
       .answer_valid_i(answer_valid),
       .answer_i(answer),
+      .tm_resp_valid_i(tm_resp_valid),
+      .tm_resp_i(tm_resp),
+      .grant_lost_valid_i(grant_lost_valid),
+      .grant_lost_tag_i(grant_lost_tag),
       .tag_err_valid_i(tag_err_valid),
       .tag_err_i(tag_err),
       .dma_busy_i(dma_busy),
@@ -393,6 +443,20 @@ module mo_ufshc
       .live_o(tag_live),
       .answered_o(tag_answered),
       .aborting_o(tag_aborting),
+      .rtt_block_o(tag_rtt_block),
+      .cmd_drop_o(tag_cmd_drop),
+      .tm_req_valid_o(tm_req_valid),
+      .tm_req_ready_i(tm_req_ready),
+      .tm_req_o(tm_req),
+      .cmd_hold_o(cmd_hold),
+      .tm_cpl_valid_o(tm_cpl_valid),
+      .tm_cpl_ready_i(tm_cpl_ready),
+      .tm_cpl_o(tm_cpl),
+      .fatal_o(fatal),
+      .idle_o(tm_idle),
+      .late_o(tm_late),
+      .err_valid_o(tm_err_valid),
+      .err_o(tm_err),
       .retire_valid_o(retire_valid),
       .retire_ready_i(retire_ready),
       .retire_o(retire),
@@ -417,6 +481,10 @@ module mo_ufshc
       .retire_valid_i(retire_valid),
       .retire_ready_o(retire_ready),
       .retire_i(retire),
+      .tm_cpl_valid_i(tm_cpl_valid),
+      .tm_cpl_ready_o(tm_cpl_ready),
+      .tm_cpl_i(tm_cpl),
+      .event_irq_i(event_irq),
       .cpl_wr_valid_o(cpl_wr_valid),
       .cpl_wr_ready_i(cpl_wr_ready),
       .cpl_wr_o(cpl_wr),

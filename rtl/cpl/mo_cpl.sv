@@ -21,6 +21,10 @@ module mo_cpl
     input  logic                            retire_valid_i,
     output logic                            retire_ready_o,
     input  retire_t                         retire_i,
+    input  logic                            tm_cpl_valid_i,
+    output logic                            tm_cpl_ready_o,
+    input  tm_cpl_t                         tm_cpl_i,
+    input  logic                            event_irq_i,
     output logic                            cpl_wr_valid_o,
     input  logic                            cpl_wr_ready_i,
     output cpl_wr_req_t                     cpl_wr_o,
@@ -34,6 +38,8 @@ module mo_cpl
     output logic                            err_valid_o,
     output err_ev_t                         err_o
 );
+
+  assign tm_cpl_ready_o = 1'b0;
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;

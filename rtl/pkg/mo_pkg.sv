@@ -121,6 +121,9 @@ package mo_pkg;
   localparam logic [7:0] RespAborted = 8'h81;
   localparam logic [7:0] RespDeviceLost = 8'h82;
   localparam logic [7:0] RespNotSent = 8'h83;
+  localparam logic [7:0] RespNotFound = 8'h84;
+  localparam logic [7:0] RespTimedOut = 8'h85;
+  localparam logic [7:0] RespInvalid = 8'h86;
 
   // Task management functions and service responses
   localparam logic [7:0] TmAbortTask = 8'h01;
@@ -241,7 +244,10 @@ package mo_pkg;
     ErrDoutPadded    = 8'h24,
     ErrListEntry     = 8'h25,
     ErrDoorbell      = 8'h40,
-    ErrTmBusy        = 8'h41
+    ErrTmBusy        = 8'h41,
+    ErrTmTimeout     = 8'h42,
+    ErrDeviceLost    = 8'h43,
+    ErrCmdTimeout    = 8'h44
   } err_code_e;
 
   // Error log event, sent by any unit to the register block
@@ -382,7 +388,10 @@ package mo_pkg;
     logic [TagWidth:0]       tag_limit;     // 1 to NumTags
     logic [DoutSegWidth-1:0] max_dout_seg;  // bytes, multiple of 8, 64 to 65,536
     logic [2:0]              grant_limit;   // 1 to GrantsPerTag
-    qid_t                    tm_cq;         // CQ for task management and event entries
+    qid_t                    tm_cq;         // CQ for task management entries and causes
+    logic [15:0]             tick_cycles;   // timer tick, 256 to 65,535 cycles
+    logic [14:0]             cmd_timeout;   // ticks, 0 for no command timeout
+    logic [14:0]             tm_timeout;    // ticks, 1 to 32,767
   } glb_cfg_t;
 
   // DESCRIPTOR FETCH
@@ -467,12 +476,70 @@ package mo_pkg;
     len_t       residual;
   } answer_t;
 
-  // Task management response, matched by slot
+  // TASK MANAGEMENT
+  localparam int unsigned EscSlot = 7;  // the last slot belongs to escalation
+  localparam int unsigned TmSeqWidth = TagWidth - SlotWidth;
+
+  typedef logic [TmSeqWidth-1:0] tm_seq_t;
+
+  // Slot result, kept in the slot's status register
+  typedef enum logic [2:0] {
+    TmOutNone       = 3'd0,
+    TmOutDevice     = 3'd1,  // device answered, service response valid
+    TmOutNotFound   = 3'd2,
+    TmOutRejected   = 3'd3,
+    TmOutTimedOut   = 3'd4,
+    TmOutDeviceLost = 3'd5,
+    TmOutInvalid    = 3'd6
+  } tm_outcome_e;
+
+  // Slot request fields, register block to recovery
+  typedef struct packed {
+    logic [7:0] func;
+    lun_t       lun;
+    qid_t       sq_id;   // Abort Task and Query Task
+    cmd_id_t    cmd_id;  // Abort Task and Query Task
+  } tm_slot_req_t;
+
+  // Slot state, recovery to register block
+  typedef struct packed {
+    logic         busy;     // also set while no sequence number is free
+    tm_outcome_e  outcome;  // result of the last request
+    logic [7:0]   service_resp;
+    tm_slot_req_t req;      // request in progress or last, read back for the escalation slot
+  } tm_slot_status_t;
+
+  // Task Management Request UPIU, recovery to transmit builder
+  typedef struct packed {
+    tag_t       task_tag;    // sequence number in bits 7:3, slot in bits 2:0
+    logic [7:0] func;
+    lun_t       lun;         // header byte 2 and parameter 1
+    tag_t       target_tag;  // parameter 2, Abort Task and Query Task
+  } tm_req_t;
+
+  // Task Management Response or Reject of a request, receive parser to recovery
   typedef struct packed {
     slot_t      slot;
+    tm_seq_t    seq;
     logic       rejected;
     logic [7:0] service_resp;
   } tm_resp_t;
+
+  // Task management completion entry, recovery to completion writer
+  typedef struct packed {
+    slot_t      slot;
+    logic [7:0] func;
+    qid_t       sq_id;
+    cmd_id_t    cmd_id;
+    logic [7:0] response;  // service response or engine outcome code
+  } tm_cpl_t;
+
+  // Interrupt causes
+  localparam int unsigned CauseError = 0;
+  localparam int unsigned CauseFatal = 1;
+  localparam int unsigned CauseHalt = 2;
+  localparam int unsigned CauseTm = 3;
+  localparam int unsigned NumCauses = 4;
 
   // DATA OUT
   typedef struct packed {

@@ -25,10 +25,22 @@ module mo_regs
     input  logic                          sqf_idle_i,
     input  logic                          tag_idle_i,
     input  logic                          cpl_idle_i,
-    input  logic                          late_i,
+    input  logic                          tm_idle_i,
+    input  logic                          fatal_i,
+    input  logic      [              1:0] late_i,
     input  logic      [    NumErrSrc-1:0] err_valid_i,
-    input  err_ev_t   [    NumErrSrc-1:0] err_i
+    input  err_ev_t   [    NumErrSrc-1:0] err_i,
+    input  logic                          tm_err_valid_i,
+    input  err_ev_t                       tm_err_i,
+    output tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_o,
+    output logic      [Cfg.NumTmSlots-1:0] tm_doorbell_o,
+    input  tm_slot_status_t [Cfg.NumTmSlots-1:0] tm_status_i,
+    output logic                          event_irq_o
 );
+
+  assign tm_slot_req_o = '0;
+  assign tm_doorbell_o = '0;
+  assign event_irq_o = 1'b0;
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;
@@ -161,7 +173,7 @@ module mo_regs
       .rst_ni      (rst_ni),
       .err_valid_i (log_valid),
       .err_i       (log_ev),
-      .late_i      (late_i),
+      .late_i      (late_i[0]),
       .pop_i       (log_pop),
       .log_word_o  (log_word),
       .err_count_o (err_count),
@@ -422,6 +434,9 @@ module mo_regs
       glb_q.max_dout_seg <= ResetDoutSeg;
       glb_q.grant_limit  <= MaxGrantLimit;
       glb_q.tm_cq        <= '0;
+      glb_q.tick_cycles  <= 16'd4096;
+      glb_q.cmd_timeout  <= '0;
+      glb_q.tm_timeout   <= 15'd1024;
       idle_q             <= 1'b1;
     end else begin
       idle_q <= sqf_idle_i && tag_idle_i && cpl_idle_i;

@@ -18,6 +18,8 @@ module mo_rtt
     input  grant_t grant_i,
     output logic   grant_done_valid_o,
     output tag_t   grant_done_tag_o,
+    output logic   grant_lost_valid_o,
+    output tag_t   grant_lost_tag_o,
 
     // Tag state
     input logic [Cfg.NumTags-1:0] answered_i,
@@ -44,6 +46,9 @@ module mo_rtt
     output logic     err_valid_o,
     output err_ev_t  err_o
 );
+
+  assign grant_lost_valid_o = 1'b0;
+  assign grant_lost_tag_o = '0;
 
   localparam int unsigned NumTags = Cfg.NumTags;
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;

@@ -31,7 +31,7 @@ module mo_rx
     // Recovery flags
     input logic [NumTags-1:0] live_i,
     input logic [NumTags-1:0] answered_i,
-    input logic [NumTags-1:0] aborting_i,
+    input logic [NumTags-1:0] rtt_block_i,
 
     // Grants to the RTT engine
     output logic                 grant_valid_o,
@@ -52,12 +52,17 @@ module mo_rx
     // Events
     output logic     answer_valid_o,
     output answer_t  answer_o,
+    output logic     tm_resp_valid_o,
+    output tm_resp_t tm_resp_o,
     output logic     tag_err_valid_o,
     output tag_err_t tag_err_o,
     output logic     late_o,
     output logic     err_valid_o,
     output err_ev_t  err_o
 );
+
+  assign tm_resp_valid_o = 1'b0;
+  assign tm_resp_o = '0;
 
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned CmdDepth = 4;
@@ -165,7 +170,7 @@ module mo_rx
       .alloc_i        (alloc_i),
       .live_i         (live_i),
       .answered_i     (answered_i),
-      .aborting_i     (aborting_i),
+      .aborting_i     (rtt_block_i),
       .claimed_i      (claimed),
       .grant_count_i  (grant_count),
       .cmd_space_i    (32'(cmd_count) <= CmdDepth - 2),

@@ -9,6 +9,7 @@ module mo_sqf
     // Only enable and max_dout_seg are read here.
     // verilator lint_off UNUSEDSIGNAL
     input  glb_cfg_t                     glb_cfg_i,
+    input  logic                         fatal_i,
     // verilator lint_on UNUSEDSIGNAL
     input  sq_cfg_t  [Cfg.NumQueues-1:0] sq_cfg_i,
     input  qptr_t    [Cfg.NumQueues-1:0] sq_tail_i,

@@ -8,6 +8,12 @@ module mo_tm
     input logic clk_i,
     input logic rst_ni,
 
+    // Configuration and slot registers
+    input  glb_cfg_t                         glb_cfg_i,
+    input  tm_slot_req_t    [Cfg.NumTmSlots-1:0] tm_slot_req_i,
+    input  logic            [Cfg.NumTmSlots-1:0] tm_doorbell_i,
+    output tm_slot_status_t [Cfg.NumTmSlots-1:0] tm_status_o,
+
     // Allocation
     input  logic   alloc_valid_i,
     output logic   alloc_ready_o,
@@ -34,6 +40,10 @@ module mo_tm
     // verilator lint_on UNUSEDSIGNAL
     input logic     [NumTagErrSrc-1:0] tag_err_valid_i,
     input tag_err_t [NumTagErrSrc-1:0] tag_err_i,
+    input logic                        tm_resp_valid_i,
+    input tm_resp_t                    tm_resp_i,
+    input logic                        grant_lost_valid_i,
+    input tag_t                        grant_lost_tag_i,
 
     // Retire conditions
     input logic [NumTags-1:0] dma_busy_i,
@@ -43,6 +53,22 @@ module mo_tm
     output logic [NumTags-1:0] live_o,
     output logic [NumTags-1:0] answered_o,
     output logic [NumTags-1:0] aborting_o,
+    output logic [NumTags-1:0] rtt_block_o,
+    output logic [NumTags-1:0] cmd_drop_o,
+
+    // Task management requests and entries
+    output logic    tm_req_valid_o,
+    input  logic    tm_req_ready_i,
+    output tm_req_t tm_req_o,
+    output logic    cmd_hold_o,
+    output logic    tm_cpl_valid_o,
+    input  logic    tm_cpl_ready_i,
+    output tm_cpl_t tm_cpl_o,
+    output logic    fatal_o,
+    output logic    idle_o,
+    output logic    late_o,
+    output logic    err_valid_o,
+    output err_ev_t err_o,
 
     // Retire and free
     output logic    retire_valid_o,
@@ -53,6 +79,20 @@ module mo_tm
 );
 
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
+
+  assign tm_status_o = '0;
+  assign tm_req_valid_o = 1'b0;
+  assign tm_req_o = '0;
+  assign cmd_hold_o = 1'b0;
+  assign tm_cpl_valid_o = 1'b0;
+  assign tm_cpl_o = '0;
+  assign fatal_o = 1'b0;
+  assign idle_o = 1'b1;
+  assign late_o = 1'b0;
+  assign err_valid_o = 1'b0;
+  assign err_o = '0;
+  assign rtt_block_o = aborting_q;
+  assign cmd_drop_o = aborting_q;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
 

@@ -28,7 +28,11 @@ module mo_tx
     input  dout_beat_t dout_beat_i,
 
     // Tag state and command events
-    input  logic [Cfg.NumTags-1:0] aborting_i,
+    input  logic                   tm_req_valid_i,
+    output logic                   tm_req_ready_o,
+    input  tm_req_t                tm_req_i,
+    input  logic                   cmd_hold_i,
+    input  logic [Cfg.NumTags-1:0] cmd_drop_i,
     output logic                   cmd_sent_valid_o,
     output tag_t                   cmd_sent_tag_o,
     output logic                   cmd_done_valid_o,
@@ -42,6 +46,8 @@ module mo_tx
     output logic                     link_tx_valid_o,
     input  logic                     link_tx_ready_i
 );
+
+  assign tm_req_ready_o = 1'b0;
 
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CtxDepth = 2;
@@ -218,9 +224,9 @@ module mo_tx
     if (!rst_ni) begin
       aborting_cur_q <= 1'b0;
     end else if (pick_cmd) begin
-      aborting_cur_q <= aborting_i[ctx_head.tag[TagIdxWidth-1:0]];
+      aborting_cur_q <= cmd_drop_i[ctx_head.tag[TagIdxWidth-1:0]];
     end else begin
-      aborting_cur_q <= aborting_i[cur_tag_q[TagIdxWidth-1:0]];
+      aborting_cur_q <= cmd_drop_i[cur_tag_q[TagIdxWidth-1:0]];
     end
   end
 
