@@ -358,6 +358,15 @@ Status, response, flags and residual depend on how the command ended:
      - 0
      - 0x83 (not sent)
      - 0
+   * - Successful Abort Task, Logical Unit Reset, Clear Task Set or Target
+       Reset that had the command in scope
+     - 0
+     - 0x81 (aborted)
+     - 0
+   * - Device lost
+     - 0
+     - 0x82 (device lost)
+     - 0
 
 The phase bit is 1 for every entry of the first pass through a CQ after it is
 enabled and flips each time the tail wraps to 0. Software consumes entries
@@ -714,7 +723,7 @@ is also logged in ERR_LOG.
    * - packet ending before its header or data segment is complete, or
        running past it
      - packet dropped up to its last beat, error on the command if it named
-       a live one. A Data In cut short has its missing bytes written as zeros
+       a live one. A Data In cut short writes only the bytes it carried
      - 0x15
    * - unknown transaction type
      - packet dropped up to its last beat, logged
@@ -754,8 +763,10 @@ offset, length, grant limit and, for an RTT, an aborting tag or one that
 has lost traffic. A Response,
 Query Response or Reject with a data segment of 64 KiB or more is malformed.
 An answer cut short writes its response buffer padded with zeros and does not
-answer the command. A Data In cut short still moves the expected offset by its
-full length. Errors are logged at the packet's last beat, in packet order, and
+answer the command. A Data In cut short writes the bytes of the beats it
+carried and no host byte past them. It still moves the expected offset by its
+full length, and the receive stream is held for at most the one AXI burst in
+flight. Errors are logged at the packet's last beat, in packet order, and
 for a receive error that names no tag the log's tag field holds header byte 3.
 
 A Data In or RTT dropped by a check does not move the command's expected
