@@ -1,0 +1,344 @@
+// One task management slot: request, walk membership, sequence numbers, timeout and result.
+module mo_tm_slot
+  import mo_pkg::*;
+  import mo_tm_pkg::*;
+#(
+    parameter slot_t SlotIdx = '0,
+    parameter bit    IsEsc   = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Request
+    input  logic                   doorbell_i,
+    input  tm_slot_req_t           req_i,
+    output tm_slot_status_t        status_o,
+    output logic                   idle_o,
+    output logic                   none_free_o,
+    input  logic                   fatal_i,
+    input  logic                   lose_i,
+    input  logic                   tick_i,
+    input  logic            [14:0] tm_timeout_i,
+
+    // Walk
+    output logic       join_o,
+    output logic       in_walk_o,
+    output walk_crit_t crit_o,
+    input  logic       own_valid_i,
+    input  tag_t       own_tag_i,
+    input  logic       lap_done_i,
+    input  logic       found_i,
+    input  tag_t       found_tag_i,
+    input  lun_t       found_lun_i,
+
+    // Request UPIU, answer and entry
+    output logic     req_valid_o,
+    input  logic     req_ready_i,
+    output tm_req_t  req_o,
+    output logic     hold_o,
+    input  logic     resp_valid_i,
+    // The slot number was matched before the answer reaches this slot.
+    // verilator lint_off UNUSEDSIGNAL
+    input  tm_resp_t resp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic     late_o,
+    output logic     cpl_valid_o,
+    input  logic     cpl_ready_i,
+    output tm_cpl_t  cpl_o,
+
+    // Result, one cycle after it is decided
+    output logic        result_o,
+    output tm_outcome_e outcome_o,
+    output logic        answer_scope_o,  // success of an aborting function
+    output logic        fail_scope_o,    // failure, Reject or timeout of one
+    output logic        aborts_o,
+    output logic        timeout_o
+);
+
+  localparam int unsigned NumSeq = 2 ** TmSeqWidth;
+
+  typedef enum logic [2:0] {
+    SlotIdle = 3'd0,
+    SlotWalk = 3'd1,
+    SlotSend = 3'd2,
+    SlotWait = 3'd3,
+    SlotPost = 3'd4
+  } slot_state_e;
+
+  slot_state_e               state_q;
+  slot_state_e               state_d;
+  tm_slot_req_t              req_q;
+  tm_seq_t                   seq_q;
+  logic         [NumSeq-1:0] timed_out_q;
+  logic                      found_q;
+  tag_t                      found_tag_q;
+  lun_t                      found_lun_q;
+  logic         [      15:0] ticks_q;
+  logic                      lose_pending_q;
+  tm_outcome_e               outcome_q;
+  logic         [       7:0] service_q;
+  logic                      result_q;
+  logic                      late_q;
+  logic                      timeout_q;
+
+  // SEQUENCE NUMBERS
+  // The next number after the current one that no timed-out request still holds.
+  // The held set is rotated to start after the current number, and its lowest
+  // free bit is isolated with x & -x, so no priority chain is built.
+  tm_seq_t                   next_seq;
+  logic                      none_free;
+  logic         [NumSeq-1:0] rotated;
+  logic         [NumSeq-1:0] free_bits;
+  logic         [NumSeq-1:0] first_free;
+  tm_seq_t                   first_idx;
+
+  assign rotated = NumSeq'({timed_out_q, timed_out_q} >> (32'(seq_q) + 1));
+  assign free_bits = ~rotated;
+  assign first_free = free_bits & (~free_bits + 1'b1);
+
+  always_comb begin
+    first_idx = '0;
+    for (int unsigned i = 0; i < NumSeq; i++) begin
+      if (first_free[i]) begin
+        first_idx = first_idx | TmSeqWidth'(i);
+      end
+    end
+  end
+
+  assign next_seq  = seq_q + 1'b1 + first_idx;
+  assign none_free = &timed_out_q;
+
+  // NEXT STATE
+  logic              accept;
+  logic              resp_match;
+  logic              expire;
+  logic              decide;
+  tm_outcome_e       decide_outcome;
+  logic        [7:0] decide_service;
+
+  assign accept = doorbell_i && state_q == SlotIdle && (fatal_i || !none_free);
+  assign resp_match = resp_valid_i && state_q == SlotWait && resp_i.seq == seq_q;
+  assign expire = state_q == SlotWait && tick_i && ticks_q >= {1'b0, tm_timeout_i};
+
+  always_comb begin
+    state_d        = state_q;
+    decide         = 1'b0;
+    decide_outcome = TmOutNone;
+    decide_service = 8'h00;
+    case (state_q)
+      SlotIdle: begin
+        if (accept) begin
+          if (fatal_i) begin
+            decide         = 1'b1;
+            decide_outcome = TmOutDeviceLost;
+          end else if (!tm_func_known(req_i.func)) begin
+            decide         = 1'b1;
+            decide_outcome = TmOutInvalid;
+          end else begin
+            state_d = SlotWalk;
+          end
+        end
+      end
+      SlotWalk: begin
+        if (lose_i) begin
+          decide         = 1'b1;
+          decide_outcome = TmOutDeviceLost;
+        end else if (lap_done_i) begin
+          if (tm_walk_kind(req_q.func) == WalkTask && !found_q) begin
+            decide         = 1'b1;
+            decide_outcome = TmOutNotFound;
+          end else begin
+            state_d = SlotSend;
+          end
+        end
+      end
+      SlotSend: begin
+        // The request stays offered until it is taken, even after a device-lost verdict.
+        if (req_ready_i) begin
+          if (lose_i || lose_pending_q) begin
+            decide         = 1'b1;
+            decide_outcome = TmOutDeviceLost;
+          end else begin
+            state_d = SlotWait;
+          end
+        end
+      end
+      SlotWait: begin
+        if (resp_match) begin
+          decide         = 1'b1;
+          decide_outcome = resp_i.rejected ? TmOutRejected : TmOutDevice;
+          decide_service = resp_i.rejected ? 8'h00 : resp_i.service_resp;
+        end else if (lose_i) begin
+          decide         = 1'b1;
+          decide_outcome = TmOutDeviceLost;
+        end else if (expire) begin
+          decide         = 1'b1;
+          decide_outcome = TmOutTimedOut;
+        end
+      end
+      SlotPost: begin
+        if (cpl_ready_i) begin
+          state_d = SlotIdle;
+        end
+      end
+      default: state_d = SlotIdle;
+    endcase
+    if (decide) begin
+      state_d = SlotPost;
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= SlotIdle;
+      req_q          <= '0;
+      seq_q          <= '1;
+      timed_out_q    <= '0;
+      found_q        <= 1'b0;
+      found_tag_q    <= '0;
+      found_lun_q    <= '0;
+      ticks_q        <= '0;
+      lose_pending_q <= 1'b0;
+      outcome_q      <= TmOutNone;
+      service_q      <= '0;
+      result_q       <= 1'b0;
+      late_q         <= 1'b0;
+      timeout_q      <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      result_q  <= decide;
+      timeout_q <= decide && decide_outcome == TmOutTimedOut;
+
+      if (accept) begin
+        req_q          <= req_i;
+        outcome_q      <= TmOutNone;
+        service_q      <= '0;
+        found_q        <= 1'b0;
+        lose_pending_q <= 1'b0;
+        if (!fatal_i && tm_func_known(req_i.func)) begin
+          seq_q <= next_seq;
+        end
+      end
+
+      if (decide) begin
+        outcome_q <= decide_outcome;
+        service_q <= decide_service;
+      end
+
+      if (found_i && state_q == SlotWalk) begin
+        found_q     <= 1'b1;
+        found_tag_q <= found_tag_i;
+        found_lun_q <= found_lun_i;
+      end
+
+      if (state_q == SlotSend && lose_i) begin
+        lose_pending_q <= 1'b1;
+      end
+
+      if (state_q == SlotSend) begin
+        ticks_q <= '0;
+      end else if (state_q == SlotWait && tick_i) begin
+        ticks_q <= ticks_q + 16'd1;
+      end
+
+      // A late answer frees the number of its timed-out request.
+      late_q <= resp_valid_i && !resp_match;
+      if (resp_valid_i && !resp_match) begin
+        timed_out_q[resp_i.seq] <= 1'b0;
+      end
+      if (decide && decide_outcome == TmOutTimedOut) begin
+        timed_out_q[seq_q] <= 1'b1;
+      end
+    end
+  end
+
+  // WALK
+  assign join_o = accept && state_d == SlotWalk;
+  assign in_walk_o = state_q == SlotWalk;
+  assign crit_o = '{
+          kind: tm_walk_kind(req_q.func),
+          lun: req_q.lun,
+          sq_id: req_q.sq_id,
+          cmd_id: req_q.cmd_id,
+          own_valid: IsEsc && own_valid_i,
+          own_tag: own_tag_i
+      };
+
+  // REQUEST
+  lun_t req_lun;
+  tag_t req_target;
+
+  always_comb begin
+    req_lun    = req_q.lun;
+    req_target = '0;
+    if (tm_walk_kind(req_q.func) == WalkTask) begin
+      req_lun    = found_lun_q;
+      req_target = found_tag_q;
+    end else if (req_q.func == TmTargetReset) begin
+      req_lun = '0;
+    end
+  end
+
+  assign req_valid_o = state_q == SlotSend;
+  assign req_o = '{
+          task_tag: {seq_q, SlotIdx},
+          func: req_q.func,
+          lun: req_lun,
+          target_tag: req_target
+      };
+  assign hold_o = join_o || state_q == SlotWalk || state_q == SlotSend;
+
+  // ENTRY
+  logic names_target;
+
+  assign names_target = IsEsc || tm_walk_kind(req_q.func) == WalkTask;
+  assign cpl_valid_o = state_q == SlotPost;
+  assign cpl_o = '{
+          slot: SlotIdx,
+          func: req_q.func,
+          sq_id: names_target ? req_q.sq_id : '0,
+          cmd_id: names_target ? req_q.cmd_id : '0,
+          response: tm_entry_resp(outcome_q, service_q)
+      };
+
+  // STATUS AND RESULT
+  assign status_o = '{
+          busy: state_q != SlotIdle || (none_free && !fatal_i),
+          outcome: outcome_q,
+          service_resp: service_q,
+          req: req_q
+      };
+  assign idle_o = state_q == SlotIdle;
+  assign none_free_o = none_free;
+  assign late_o = late_q;
+
+  assign result_o = result_q;
+  assign outcome_o = outcome_q;
+  assign aborts_o = state_q != SlotIdle && tm_func_aborts(req_q.func);
+  assign answer_scope_o = result_q && aborts_o && outcome_q == TmOutDevice && tm_success(service_q);
+  assign fail_scope_o = result_q && aborts_o && (outcome_q == TmOutRejected
+      || outcome_q == TmOutTimedOut || (outcome_q == TmOutDevice && !tm_success(
+      service_q
+  )));
+  assign timeout_o = timeout_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni); req_stable_a :
+  assert property (req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o));
+  cpl_stable_a :
+  assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
+  result_post_a :
+  assert property (result_o |-> state_q == SlotPost);
+  seq_fresh_a :
+  assert property (req_valid_o |-> !timed_out_q[seq_q]);
+  busy_after_doorbell_a :
+  assert property (accept |=> status_o.busy);
+  lap_in_walk_a :
+  assert property (lap_done_i |-> state_q == SlotWalk);
+`endif
+
+endmodule
