@@ -196,8 +196,12 @@ The engine sends these packets:
 - Command: flags bit 0 for a read, bit 1 for a write, the descriptor's LUN,
   the tag, data segment length 0, word 1 the expected length, bytes 16 to 31
   the CDB.
-- Query Request: LUN 0, the tag, the descriptor's Query function in byte 4,
-  word 1 the expected length, bytes 16 to 31 the descriptor's opaque bytes.
+- Query Request: flags bit 0 for a Query read and bit 1 for a Query write,
+  LUN 0, the tag, the descriptor's Query function in byte 4, word 1 the
+  expected length, bytes 16 to 31 the descriptor's opaque bytes. A Query
+  write carries its data in the request: the data segment length is the
+  expected length and the data segment holds the bytes of the scatter list in
+  order. A Query read has data segment length 0.
 - NOP OUT: the descriptor's LUN and the tag, every other field zero.
 - Data Out: the LUN of the RTT it answers, the tag, the segment length, word
   2 the segment's buffer offset, then the data.
@@ -978,8 +982,11 @@ ladder for it:
 A step scopes the escalated tag itself, sent or not, besides the tags its
 function scopes. After a failure, a Reject or a timeout the ladder moves to
 the next step only if the escalated tag is still in scope and unanswered.
-Otherwise, and after a success or a not-found, the ladder ends. Each step posts
-a task management entry with slot number 7.
+Otherwise, and after a success or a not-found, the ladder ends. Each of steps
+1 to 3 posts a task management entry with slot number 7 and its own result.
+Step 4 posts no entry of its own. A tag marked expired because it lost
+traffic takes no 0x44 error and logs nothing, because only the timer records
+and logs 0x44.
 
 Device lost answers every live, unanswered tag with response 0x82, ends every
 busy slot with outcome 5, logs 0x43 (source 6) and sets STATUS.FATAL. The
