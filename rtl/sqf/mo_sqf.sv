@@ -9,8 +9,8 @@ module mo_sqf
     // Only enable and max_dout_seg are read here.
     // verilator lint_off UNUSEDSIGNAL
     input  glb_cfg_t                     glb_cfg_i,
-    input  logic                         fatal_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                         fatal_i,
     input  sq_cfg_t  [Cfg.NumQueues-1:0] sq_cfg_i,
     input  qptr_t    [Cfg.NumQueues-1:0] sq_tail_i,
     output qptr_t    [Cfg.NumQueues-1:0] sq_head_o,
@@ -41,6 +41,7 @@ module mo_sqf
 
   logic                                room;
   logic                                glb_enable_q;  // configuration, registered here
+  logic                                fetch_enable;
   logic         [       NumQueues-1:0] queue_enable;
   logic         [       NumQueues-1:0] pick_enable_q;  // configuration, registered here
   logic                                pick;
@@ -95,12 +96,15 @@ module mo_sqf
     end
   end
 
+  // The device-lost flag stops picks in its first cycle, so no read starts once it is set.
+  assign fetch_enable = glb_enable_q && !fatal_i;
+
   mo_sqf_wrr #(
       .NumQueues(NumQueues)
   ) u_wrr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .enable_i      (glb_enable_q),
+      .enable_i      (fetch_enable),
       .queue_enable_i(pick_enable_q),
       .sq_cfg_i      (sq_cfg_i),
       .sq_tail_i     (sq_tail_i),
@@ -281,6 +285,8 @@ module mo_sqf
   assert property (sqe_valid_o && !sqe_ready_i |=> sqe_valid_o && $stable(sqe_o));
   no_pick_when_disabled_a :
   assert property (!glb_enable_q |-> !pick);
+  no_pick_when_fatal_a :
+  assert property (fatal_i |-> !pick);
   no_pick_when_halted_a :
   assert property (pick |-> !halted_q[pick_qid[QueueIdxWidth-1:0]]);
   idle_means_no_read_a :
