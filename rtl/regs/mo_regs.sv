@@ -6,48 +6,46 @@ module mo_regs
     parameter type axil_req_t = mo_pkg::axil_req_t,
     parameter type axil_rsp_t = mo_pkg::axil_rsp_t
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // The protection bits and the byte offset inside a word carry no meaning here.
     // verilator lint_off UNUSEDSIGNAL
-    input  axil_req_t                     axil_req_i,
+    input  axil_req_t                            axil_req_i,
     // verilator lint_on UNUSEDSIGNAL
-    output axil_rsp_t                     axil_rsp_o,
-    output glb_cfg_t                      glb_cfg_o,
-    output sq_cfg_t   [Cfg.NumQueues-1:0] sq_cfg_o,
-    output cq_cfg_t   [Cfg.NumQueues-1:0] cq_cfg_o,
-    output qptr_t     [Cfg.NumQueues-1:0] sq_tail_o,
-    output qptr_t     [Cfg.NumQueues-1:0] cq_head_o,
-    output logic      [Cfg.NumQueues-1:0] cq_head_wr_o,
-    input  qptr_t     [Cfg.NumQueues-1:0] sq_head_i,
-    input  logic      [Cfg.NumQueues-1:0] sq_halted_i,
-    input  qptr_t     [Cfg.NumQueues-1:0] cq_tail_i,
-    input  logic                          sqf_idle_i,
-    input  logic                          tag_idle_i,
-    input  logic                          cpl_idle_i,
-    input  logic                          tm_idle_i,
-    input  logic                          fatal_i,
-    input  logic      [              1:0] late_i,
-    input  logic      [    NumErrSrc-1:0] err_valid_i,
-    input  err_ev_t   [    NumErrSrc-1:0] err_i,
-    input  logic                          tm_err_valid_i,
-    input  err_ev_t                       tm_err_i,
-    output tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_o,
-    output logic      [Cfg.NumTmSlots-1:0] tm_doorbell_o,
+    output axil_rsp_t                            axil_rsp_o,
+    output glb_cfg_t                             glb_cfg_o,
+    output sq_cfg_t         [ Cfg.NumQueues-1:0] sq_cfg_o,
+    output cq_cfg_t         [ Cfg.NumQueues-1:0] cq_cfg_o,
+    output qptr_t           [ Cfg.NumQueues-1:0] sq_tail_o,
+    output qptr_t           [ Cfg.NumQueues-1:0] cq_head_o,
+    output logic            [ Cfg.NumQueues-1:0] cq_head_wr_o,
+    input  qptr_t           [ Cfg.NumQueues-1:0] sq_head_i,
+    input  logic            [ Cfg.NumQueues-1:0] sq_halted_i,
+    input  qptr_t           [ Cfg.NumQueues-1:0] cq_tail_i,
+    input  logic                                 sqf_idle_i,
+    input  logic                                 tag_idle_i,
+    input  logic                                 cpl_idle_i,
+    input  logic                                 tm_idle_i,
+    input  logic                                 fatal_i,
+    input  logic            [               1:0] late_i,
+    input  logic            [     NumErrSrc-1:0] err_valid_i,
+    input  err_ev_t         [     NumErrSrc-1:0] err_i,
+    input  logic                                 tm_err_valid_i,
+    input  err_ev_t                              tm_err_i,
+    output tm_slot_req_t    [Cfg.NumTmSlots-1:0] tm_slot_req_o,
+    output logic            [Cfg.NumTmSlots-1:0] tm_doorbell_o,
     input  tm_slot_status_t [Cfg.NumTmSlots-1:0] tm_status_i,
-    output logic                          event_irq_o
+    output logic                                 event_irq_o
 );
-
-  assign tm_slot_req_o = '0;
-  assign tm_doorbell_o = '0;
-  assign event_irq_o = 1'b0;
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;
+  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned GrantsPerTag = Cfg.GrantsPerTag;
   localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
-  localparam int unsigned NumLogSrc = NumErrSrc + 1;
+  localparam int unsigned NumLogSrc = NumErrSrc + 2;
   localparam int unsigned ErrSrcRegs = NumErrSrc;  // doorbell errors raised here
+  localparam int unsigned ErrSrcTm = NumErrSrc + 1;
 
   typedef logic [AxilDataWidth-1:0] word_t;
   typedef logic [QueueIdxWidth-1:0] queue_idx_t;
@@ -56,7 +54,7 @@ module mo_regs
 
   // IDENTITY
   localparam word_t IdValue = 32'h4D4F_5546;
-  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t VersionValue = 32'h0002_0000;
   localparam word_t CapsValue = {8'(Cfg.NumGrants), 8'(NumQueues), 16'(NumTags)};
 
   // ADDRESS MAP
@@ -64,26 +62,37 @@ module mo_regs
   localparam logic [3:0] PageSq = 4'h1;
   localparam logic [3:0] PageCq = 4'h2;
 
-  localparam logic [3:0] WordId = 4'h0;
-  localparam logic [3:0] WordVersion = 4'h1;
-  localparam logic [3:0] WordCaps = 4'h2;
-  localparam logic [3:0] WordCtrl = 4'h4;
-  localparam logic [3:0] WordStatus = 4'h5;
-  localparam logic [3:0] WordTagLimit = 4'h6;
-  localparam logic [3:0] WordDoutSeg = 4'h7;
-  localparam logic [3:0] WordGrantLimit = 4'h8;
-  localparam logic [3:0] WordTmCq = 4'h9;
-  localparam logic [3:0] WordErrCount = 4'hC;
-  localparam logic [3:0] WordErrLog = 4'hD;
-  localparam logic [3:0] WordErrLost = 4'hE;
-  localparam logic [3:0] WordLateCount = 4'hF;
+  localparam logic [4:0] WordId = 5'h00;
+  localparam logic [4:0] WordVersion = 5'h01;
+  localparam logic [4:0] WordCaps = 5'h02;
+  localparam logic [4:0] WordCtrl = 5'h04;
+  localparam logic [4:0] WordStatus = 5'h05;
+  localparam logic [4:0] WordTagLimit = 5'h06;
+  localparam logic [4:0] WordDoutSeg = 5'h07;
+  localparam logic [4:0] WordGrantLimit = 5'h08;
+  localparam logic [4:0] WordTmCq = 5'h09;
+  localparam logic [4:0] WordIntCause = 5'h0A;
+  localparam logic [4:0] WordIntMask = 5'h0B;
+  localparam logic [4:0] WordErrCount = 5'h0C;
+  localparam logic [4:0] WordErrLog = 5'h0D;
+  localparam logic [4:0] WordErrLost = 5'h0E;
+  localparam logic [4:0] WordLateCount = 5'h0F;
+  localparam logic [4:0] WordTick = 5'h10;
+  localparam logic [4:0] WordCmdTimeout = 5'h11;
+  localparam logic [4:0] WordTmTimeout = 5'h12;
 
-  localparam logic [3:0] WordBaseLo = 4'h0;
-  localparam logic [3:0] WordBaseHi = 4'h1;
-  localparam logic [3:0] WordSize = 4'h2;
-  localparam logic [3:0] WordQueueCtrl = 4'h3;
-  localparam logic [3:0] WordDoorbell = 4'h4;
-  localparam logic [3:0] WordPointer = 4'h5;
+  localparam logic [4:0] WordBaseLo = 5'h0;
+  localparam logic [4:0] WordBaseHi = 5'h1;
+  localparam logic [4:0] WordSize = 5'h2;
+  localparam logic [4:0] WordQueueCtrl = 5'h3;
+  localparam logic [4:0] WordDoorbell = 5'h4;
+  localparam logic [4:0] WordPointer = 5'h5;
+
+  localparam logic [4:0] WordTmReq = 5'h0;
+  localparam logic [4:0] WordTmCmdId = 5'h1;
+  localparam logic [4:0] WordTmDoorbell = 5'h2;
+  localparam logic [4:0] WordTmStatus = 5'h3;
+  localparam logic [4:0] SlotPage = 5'b00010;  // byte address bits 11:7 of 0x0100 to 0x017F
 
   // Field limits
   localparam qsize_t MinQueueSize = 13'd2;
@@ -95,10 +104,15 @@ module mo_regs
   localparam logic [2:0] MaxGrantLimit = 3'(GrantsPerTag);
   localparam logic [7:0] CqTagOffset = 8'h20;  // log tag field of a CQ doorbell error
   localparam logic [15:0] CqInfoOffset = 16'h100;
+  localparam logic [15:0] MinTick = 16'd256;
+  localparam logic [15:0] ResetTick = 16'd4096;
+  localparam logic [14:0] ResetTmTimeout = 15'd1024;
+  localparam slot_t LastSwSlot = slot_t'(EscSlot - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     AreaNone,
     AreaGlobal,
+    AreaSlot,
     AreaSq,
     AreaCq
   } area_e;
@@ -106,7 +120,8 @@ module mo_regs
   typedef struct packed {
     area_e      area;
     queue_idx_t index;
-    logic [3:0] word;
+    slot_t      slot;
+    logic [4:0] word;
   } reg_sel_t;
 
   // Takes the word address, bits 15:2 of the byte address.
@@ -116,11 +131,20 @@ module mo_regs
     number = addr[6+:QueueIdWidth];
     sel.area = AreaNone;
     sel.index = queue_idx_t'(number);
-    sel.word = addr[5:2];
+    sel.slot = addr[6:4];
+    sel.word = {1'b0, addr[5:2]};
     case (addr[15:12])
-      PageGlobal: if (addr[11:6] == '0) sel.area = AreaGlobal;
-      PageSq: if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaSq;
-      PageCq: if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaCq;
+      PageGlobal: begin
+        if (addr[11:7] == '0) begin
+          sel.area = AreaGlobal;
+          sel.word = addr[6:2];
+        end else if (addr[11:7] == SlotPage) begin
+          sel.area = AreaSlot;
+          sel.word = {3'b0, addr[3:2]};
+        end
+      end
+      PageSq:  if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaSq;
+      PageCq:  if (!addr[11] && 32'(number) < NumQueues) sel.area = AreaCq;
       default: sel.area = AreaNone;
     endcase
     return sel;
@@ -135,26 +159,30 @@ module mo_regs
   endfunction
 
   // STATE
-  glb_cfg_t                 glb_q;
-  sq_cfg_t  [NumQueues-1:0] sq_cfg_q;
-  cq_cfg_t  [NumQueues-1:0] cq_cfg_q;
-  qptr_t    [NumQueues-1:0] sq_tail_q;
-  qptr_t    [NumQueues-1:0] cq_head_q;
-  logic     [NumQueues-1:0] cq_head_wr_q;
-  logic     [NumQueues-1:0] cq_phase_q;
-  qptr_t    [NumQueues-1:0] cq_tail_seen_q;
-  logic                     idle_q;
+  glb_cfg_t                     glb_q;
+  sq_cfg_t      [NumQueues-1:0] sq_cfg_q;
+  cq_cfg_t      [NumQueues-1:0] cq_cfg_q;
+  qptr_t        [NumQueues-1:0] sq_tail_q;
+  qptr_t        [NumQueues-1:0] cq_head_q;
+  logic         [NumQueues-1:0] cq_head_wr_q;
+  logic         [NumQueues-1:0] cq_phase_q;
+  qptr_t        [NumQueues-1:0] cq_tail_seen_q;
+  logic                         idle_q;
+  tm_slot_req_t                 slot_req_q     [NumTmSlots];
+  logic         [NumCauses-1:0] cause_q;
+  logic         [NumCauses-1:0] mask_q;
 
   // ERROR LOG
-  logic     [NumLogSrc-1:0] log_valid;
-  err_ev_t  [NumLogSrc-1:0] log_ev;
-  logic                     db_err_valid;
-  err_ev_t                  db_err;
-  logic                     log_pop;
-  word_t                    log_word;
-  word_t                    err_count;
-  word_t                    err_lost;
-  word_t                    late_count;
+  logic         [NumLogSrc-1:0] log_valid;
+  err_ev_t      [NumLogSrc-1:0] log_ev;
+  logic                         db_err_valid;
+  err_ev_t                      db_err;
+  logic                         log_any;
+  logic                         log_pop;
+  word_t                        log_word;
+  word_t                        err_count;
+  word_t                        err_lost;
+  word_t                        late_count;
 
   always_comb begin
     for (int unsigned s = 0; s < NumErrSrc; s++) begin
@@ -163,7 +191,11 @@ module mo_regs
     end
     log_valid[ErrSrcRegs] = db_err_valid;
     log_ev[ErrSrcRegs] = db_err;
+    log_valid[ErrSrcTm] = tm_err_valid_i;
+    log_ev[ErrSrcTm] = tm_err_i;
   end
+
+  assign log_any = |log_valid;
 
   mo_regs_errlog #(
       .NumSrc(NumLogSrc),
@@ -173,7 +205,7 @@ module mo_regs
       .rst_ni      (rst_ni),
       .err_valid_i (log_valid),
       .err_i       (log_ev),
-      .late_i      (late_i[0]),
+      .late_i      (late_i),
       .pop_i       (log_pop),
       .log_word_o  (log_word),
       .err_count_o (err_count),
@@ -183,12 +215,16 @@ module mo_regs
 
   // REGISTER VIEW
   function automatic word_t view(reg_sel_t sel);
-    word_t   value;
-    sq_cfg_t sq;
-    cq_cfg_t cq;
+    word_t           value;
+    sq_cfg_t         sq;
+    cq_cfg_t         cq;
+    tm_slot_req_t    req;
+    tm_slot_status_t status;
     value = '0;
     sq = sq_cfg_q[sel.index];
     cq = cq_cfg_q[sel.index];
+    status = tm_status_i[sel.slot];
+    req = (sel.slot == slot_t'(EscSlot)) ? status.req : slot_req_q[sel.slot];
     case (sel.area)
       AreaGlobal: begin
         case (sel.word)
@@ -196,15 +232,28 @@ module mo_regs
           WordVersion: value = VersionValue;
           WordCaps: value = CapsValue;
           WordCtrl: value = word_t'(glb_q.enable);
-          WordStatus: value = word_t'(idle_q);
+          WordStatus: value = {30'b0, fatal_i, idle_q};
           WordTagLimit: value = word_t'(glb_q.tag_limit);
           WordDoutSeg: value = word_t'(glb_q.max_dout_seg);
           WordGrantLimit: value = word_t'(glb_q.grant_limit);
           WordTmCq: value = word_t'(glb_q.tm_cq);
+          WordIntCause: value = word_t'(cause_q);
+          WordIntMask: value = word_t'(mask_q);
           WordErrCount: value = err_count;
           WordErrLog: value = log_word;
           WordErrLost: value = err_lost;
           WordLateCount: value = late_count;
+          WordTick: value = word_t'(glb_q.tick_cycles);
+          WordCmdTimeout: value = word_t'(glb_q.cmd_timeout);
+          WordTmTimeout: value = word_t'(glb_q.tm_timeout);
+          default: value = '0;
+        endcase
+      end
+      AreaSlot: begin
+        case (sel.word)
+          WordTmReq: value = {11'b0, req.sq_id, req.lun, req.func};
+          WordTmCmdId: value = word_t'(req.cmd_id);
+          WordTmStatus: value = {16'b0, status.service_resp, 4'b0, status.outcome, status.busy};
           default: value = '0;
         endcase
       end
@@ -364,6 +413,9 @@ module mo_regs
   logic                      sq_hit;
   logic                      cq_hit;
   logic                      glb_hit;
+  logic                      slot_hit;
+  logic                      tm_db_write;
+  logic                      tm_db_busy;
   logic                      sq_db_ok;
   logic                      cq_db_ok;
   logic                      sq_db_write;
@@ -382,6 +434,7 @@ module mo_regs
   assign sq_hit = commit_q && (wr_sel_q.area == AreaSq);
   assign cq_hit = commit_q && (wr_sel_q.area == AreaCq);
   assign glb_hit = commit_q && (wr_sel_q.area == AreaGlobal);
+  assign slot_hit = commit_q && (wr_sel_q.area == AreaSlot) && (wr_sel_q.slot <= LastSwSlot);
 
   assign sq_db_write = sq_hit && (wr_sel_q.word == WordDoorbell) && wr_sq_enable;
   assign cq_db_write = cq_hit && (wr_sel_q.word == WordDoorbell) && wr_cq_enable;
@@ -396,9 +449,15 @@ module mo_regs
   assign wr_weight = (wr_value_q[23:16] == '0) ? 8'd1 : wr_value_q[23:16];
   assign wr_count = (wr_value_q[15:8] == '0) ? 8'd1 : wr_value_q[15:8];
 
+  // The write is committed, so wr_data_q still holds the raw bits for the doorbell.
+  assign tm_db_write = slot_hit && (wr_sel_q.word == WordTmDoorbell) && wr_data_q[0] &&
+                       wr_strb_q[0];
+  assign tm_db_busy = tm_status_i[wr_sel_q.slot].busy;
+
   // Rejected doorbells go to the log as source ErrSrcRegs.
   always_comb begin
-    db_err_valid = (sq_db_write && !sq_db_ok) || (cq_db_write && !cq_db_ok);
+    db_err_valid = (sq_db_write && !sq_db_ok) || (cq_db_write && !cq_db_ok) ||
+                   (tm_db_write && tm_db_busy);
     db_err = '0;
     db_err.code = ErrDoorbell;
     db_err.tag_valid = 1'b0;
@@ -408,7 +467,96 @@ module mo_regs
       db_err.tag  = CqTagOffset + tag_t'(wr_sel_q.index);
       db_err.info = CqInfoOffset + 16'(wr_sel_q.index);
     end
+    if (slot_hit) begin
+      db_err.code = ErrTmBusy;
+      db_err.tag  = tag_t'(wr_sel_q.slot);
+      db_err.info = 16'(wr_sel_q.slot);
+    end
   end
+
+  // TASK MANAGEMENT SLOTS
+  // A doorbell reaches recovery in its commit cycle, so a slot whose result lands in
+  // the same cycle is still busy and the doorbell is refused.
+  for (genvar t = 0; t < NumTmSlots; t++) begin : gen_slot
+    if (t < EscSlot) begin : gen_software
+      logic here;
+
+      assign here = slot_hit && (wr_sel_q.slot == slot_t'(t)) && !tm_status_i[t].busy;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_req_q[t] <= '0;
+        end else if (here && (wr_sel_q.word == WordTmReq)) begin
+          slot_req_q[t].func  <= wr_value_q[7:0];
+          slot_req_q[t].lun   <= wr_value_q[15:8];
+          slot_req_q[t].sq_id <= wr_value_q[16+:QueueIdWidth];
+        end else if (here && (wr_sel_q.word == WordTmCmdId)) begin
+          slot_req_q[t].cmd_id <= wr_value_q[CmdIdWidth-1:0];
+        end
+      end
+
+      assign tm_doorbell_o[t] = here && tm_db_write;
+    end else begin : gen_escalation
+      assign slot_req_q[t]    = '0;
+      assign tm_doorbell_o[t] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTmSlots; t++) begin
+      tm_slot_req_o[t] = slot_req_q[t];
+    end
+  end
+
+  // INTERRUPT CAUSES
+  logic                  fatal_q;
+  logic [ NumQueues-1:0] halted_q;
+  logic [NumTmSlots-1:0] busy_q;
+  logic [NumTmSlots-1:0] busy;
+  logic [ NumCauses-1:0] cause_set;
+  logic [ NumCauses-1:0] cause_clear;
+  logic                  event_irq_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTmSlots; t++) begin
+      busy[t] = tm_status_i[t].busy;
+    end
+  end
+
+  always_comb begin
+    cause_set = '0;
+    cause_set[CauseError] = log_any;
+    cause_set[CauseFatal] = fatal_i && !fatal_q;
+    cause_set[CauseHalt] = |(sq_halted_i & ~halted_q);
+    cause_set[CauseTm] = |(busy_q & ~busy);
+  end
+
+  // Clearing takes the written ones themselves, because the merged value would
+  // also carry the set bits of unstrobed bytes and clear them.
+  assign cause_clear = (glb_hit && (wr_sel_q.word == WordIntCause)) ?
+                       wr_data_q[NumCauses-1:0] & wr_mask[NumCauses-1:0] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fatal_q     <= 1'b0;
+      halted_q    <= '0;
+      busy_q      <= '0;
+      cause_q     <= '0;
+      mask_q      <= '0;
+      event_irq_q <= 1'b0;
+    end else begin
+      fatal_q     <= fatal_i;
+      halted_q    <= sq_halted_i;
+      busy_q      <= busy;
+      cause_q     <= (cause_q & ~cause_clear) | cause_set;
+      event_irq_q <= |(cause_q & mask_q);
+      if (glb_hit && (wr_sel_q.word == WordIntMask)) begin
+        mask_q <= wr_value_q[NumCauses-1:0];
+      end
+    end
+  end
+
+  assign event_irq_o = event_irq_q;
 
   // GLOBAL REGISTERS
   logic [      TagWidth:0] tag_limit_value;
@@ -416,6 +564,8 @@ module mo_regs
   logic [DoutSegWidth-1:0] dout_seg_value;
   logic [             2:0] grant_limit_value;
   logic                    tm_cq_ok;
+  logic [            15:0] tick_value;
+  logic [            14:0] tm_timeout_value;
 
   assign tag_limit_value = (wr_value_q[TagWidth:0] == '0) ? (TagWidth + 1)'(1) :
                            (wr_value_q[TagWidth:0] > MaxTagLimit) ? MaxTagLimit :
@@ -426,6 +576,8 @@ module mo_regs
   assign tm_cq_ok = 32'(wr_value_q[QueueIdWidth-1:0]) < NumQueues;
   assign grant_limit_value = (wr_value_q[2:0] == '0) ? 3'd1 :
                              (wr_value_q[2:0] > MaxGrantLimit) ? MaxGrantLimit : wr_value_q[2:0];
+  assign tick_value = (wr_value_q[15:0] < MinTick) ? MinTick : wr_value_q[15:0];
+  assign tm_timeout_value = (wr_value_q[14:0] == '0) ? 15'd1 : wr_value_q[14:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -434,12 +586,12 @@ module mo_regs
       glb_q.max_dout_seg <= ResetDoutSeg;
       glb_q.grant_limit  <= MaxGrantLimit;
       glb_q.tm_cq        <= '0;
-      glb_q.tick_cycles  <= 16'd4096;
+      glb_q.tick_cycles  <= ResetTick;
       glb_q.cmd_timeout  <= '0;
-      glb_q.tm_timeout   <= 15'd1024;
+      glb_q.tm_timeout   <= ResetTmTimeout;
       idle_q             <= 1'b1;
     end else begin
-      idle_q <= sqf_idle_i && tag_idle_i && cpl_idle_i;
+      idle_q <= sqf_idle_i && tag_idle_i && cpl_idle_i && tm_idle_i;
       if (glb_hit) begin
         case (wr_sel_q.word)
           WordCtrl: glb_q.enable <= wr_value_q[0];
@@ -455,6 +607,9 @@ module mo_regs
               glb_q.tm_cq <= wr_value_q[QueueIdWidth-1:0];
             end
           end
+          WordTick: glb_q.tick_cycles <= tick_value;
+          WordCmdTimeout: glb_q.cmd_timeout <= wr_value_q[14:0];
+          WordTmTimeout: glb_q.tm_timeout <= tm_timeout_value;
           default: ;
         endcase
       end
@@ -607,6 +762,28 @@ module mo_regs
                    glb_q.max_dout_seg[2:0] == '0 && 32'(glb_q.tm_cq) < NumQueues);
   tag_limit_held_a :
   assert property (glb_q.enable |=> $stable(glb_q.tag_limit));
+  timer_range_a :
+  assert property (glb_q.tick_cycles >= MinTick && glb_q.tm_timeout != '0);
+
+  // Slot doorbells
+  doorbell_single_a :
+  assert property ($onehot0(tm_doorbell_o));
+  doorbell_idle_slot_a :
+  assert property (tm_doorbell_o != '0 |-> (tm_doorbell_o & busy) == '0);
+  doorbell_software_slot_a :
+  assert property (!tm_doorbell_o[EscSlot]);
+  doorbell_or_refusal_a :
+  assert property (tm_db_write |-> (tm_doorbell_o != '0) != (db_err_valid && db_err.code == ErrTmBusy));
+  slot_req_held_a :
+  assert property (busy_q[0] && busy[0] |-> $stable(tm_slot_req_o[0]));
+
+  // Interrupt causes
+  cause_error_a :
+  assert property (log_any |=> cause_q[CauseError]);
+  cause_fatal_a :
+  assert property ($rose(fatal_i) |=> cause_q[CauseFatal]);
+  event_irq_a :
+  assert property (event_irq_o == $past(|(cause_q & mask_q)));
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue_checks
     sq_range_a :

@@ -12,7 +12,7 @@ module mo_regs_errlog
     // verilator lint_off UNUSEDSIGNAL
     input  err_ev_t [       NumSrc-1:0] err_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        late_i,
+    input  logic    [              1:0] late_i,       // two sources, both may fire
     input  logic                        pop_i,
     output logic    [AxilDataWidth-1:0] log_word_o,
     output logic    [AxilDataWidth-1:0] err_count_o,
@@ -133,7 +133,7 @@ module mo_regs_errlog
   } counter_e;
 
   logic [RankWidth-1:0] lost_q;
-  logic late_q;  // late_i registered, its count is one cycle behind
+  logic [1:0] late_q;  // late_i registered, its count is one cycle behind
   logic [CountLowWidth-1:0] counter_add[NumCounters];
   logic [CountLowWidth-1:0] low_q[NumCounters];
   logic [CountHighWidth-1:0] high_q[NumCounters];
@@ -147,7 +147,7 @@ module mo_regs_errlog
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= '0;
-      late_q <= 1'b0;
+      late_q <= '0;
     end else begin
       lost_q <= lost;
       late_q <= late_i;
@@ -156,7 +156,7 @@ module mo_regs_errlog
 
   assign counter_add[CountErr]  = CountLowWidth'(total_q);
   assign counter_add[CountLost] = CountLowWidth'(lost_q);
-  assign counter_add[CountLate] = CountLowWidth'(late_q);
+  assign counter_add[CountLate] = CountLowWidth'(late_q[0]) + CountLowWidth'(late_q[1]);
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter
     logic [CountLowWidth:0] low_sum;
