@@ -6,10 +6,9 @@ module mo_cpl
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    // Task management and event entries are not written by this version.
+    // Only the task management CQ and the CQ number of a submission queue matter here.
     // verilator lint_off UNUSEDSIGNAL
     input  glb_cfg_t                        glb_cfg_i,
-    // Only the CQ number of a submission queue matters here.
     input  sq_cfg_t     [Cfg.NumQueues-1:0] sq_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input  cq_cfg_t     [Cfg.NumQueues-1:0] cq_cfg_i,
@@ -39,8 +38,6 @@ module mo_cpl
     output err_ev_t                         err_o
 );
 
-  assign tm_cpl_ready_o = 1'b0;
-
   localparam int unsigned NumQueues = Cfg.NumQueues;
   localparam int unsigned NumTags = Cfg.NumTags;
   localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
@@ -51,6 +48,7 @@ module mo_cpl
   localparam int unsigned FlightCountWidth = $clog2(FlightDepth + 1);
   localparam int unsigned AddrSplit = 16;  // low part of the entry address add
   localparam logic [7:0] FlagsKept = 8'h0C;  // overflow and underflow
+  localparam tag_t CqTagOffset = 8'h20;  // log tag field of an error naming a CQ
 
   typedef logic [QueueIdxWidth-1:0] queue_idx_t;
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
@@ -71,6 +69,7 @@ module mo_cpl
   } pick_info_t;
 
   typedef struct packed {
+    logic       tm;     // task management entry, no tag to free
     tag_t       tag;
     queue_idx_t cq;
     logic       epoch;
@@ -173,6 +172,48 @@ module mo_cpl
       .wr_data_i(info_wr)
   );
 
+  // TASK MANAGEMENT ENTRY
+  // One entry waits here for its CQ alone, so a full CQ elsewhere never holds it.
+  // The CQ is taken from TM_CQ when the entry arrives.
+  logic                       tm_valid_q;
+  tm_cpl_t                    tm_q;
+  queue_idx_t                 tm_cq_q;
+  logic                       tm_take;
+  logic                       tm_pop;
+  logic                       tm_valid_next;
+  queue_idx_t                 tm_cq_next;
+  logic       [NumQueues-1:0] tm_waiting;
+  logic       [NumQueues-1:0] tm_waiting_next;
+  logic                       tm_pick_q;  // the pop in progress takes the task management entry
+
+  assign tm_cpl_ready_o = !tm_valid_q;
+  assign tm_take = tm_cpl_valid_i && !tm_valid_q;
+  assign tm_valid_next = (tm_valid_q && !tm_pop) || tm_take;
+  assign tm_cq_next = tm_take ? queue_idx_t'(glb_cfg_i.tm_cq) : tm_cq_q;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      tm_waiting[q] = tm_valid_q && (tm_cq_q == queue_idx_t'(q));
+      tm_waiting_next[q] = tm_valid_next && (tm_cq_next == queue_idx_t'(q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_valid_q <= 1'b0;
+      tm_cq_q    <= '0;
+    end else begin
+      tm_valid_q <= tm_valid_next;
+      tm_cq_q    <= tm_cq_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tm_take) begin
+      tm_q <= tm_cpl_i;
+    end
+  end
+
   // PENDING LISTS
   logic       [NumQueues-1:0] nonempty;
   logic       [NumQueues-1:0] nonempty_next;
@@ -180,7 +221,9 @@ module mo_cpl
   logic                       pop_q;
   queue_idx_t                 sel_q;
   logic       [NumQueues-1:0] sel_hot_q;  // sel_q as one-hot
-  logic       [NumQueues-1:0] pop_hot;
+  logic       [NumQueues-1:0] pop_hot;  // a queue's tail moves, for either kind of entry
+  logic       [NumQueues-1:0] pop_list_hot;
+  logic                       pop_any;
 
   mo_cpl_list #(
       .NumQueues(NumQueues),
@@ -191,7 +234,7 @@ module mo_cpl
       .link_valid_i   (link_valid_q),
       .link_queue_i   (link_queue_q),
       .link_tag_i     (link_tag_q),
-      .pop_valid_i    (pop_hot),
+      .pop_valid_i    (pop_list_hot),
       .pop_queue_i    (sel_q),
       .pop_tag_o      (pop_tag),
       .nonempty_o     (nonempty),
@@ -270,9 +313,10 @@ module mo_cpl
         eligible_q[q]    <= 1'b0;
       end else begin
         enable_seen_q[q] <= enable_q[q];
-        stopped_q[q]     <= stopped_next;
-        full_q[q]        <= full_next;
-        eligible_q[q]    <= cq_cfg_i[q].enable && !stopped_next && nonempty_next[q] && !full_next;
+        stopped_q[q] <= stopped_next;
+        full_q[q] <= full_next;
+        eligible_q[q]    <= cq_cfg_i[q].enable && !stopped_next &&
+                            (nonempty_next[q] || tm_waiting_next[q]) && !full_next;
         if (enable_seen_q[q] && !enable_q[q]) begin
           epoch_q[q] <= !epoch_q[q];
         end
@@ -337,25 +381,33 @@ module mo_cpl
 
   assign out_room = (32'(out_count) + 32'(c_valid_q)) < OutDepth;
   assign issue    = arb_valid && !pop_q && flight_ready && out_room;
-  assign pop_hot  = {NumQueues{pop_q}} & sel_hot_q & eligible_q;
-  assign pop_fire = |pop_hot;
+  assign pop_hot = {NumQueues{pop_q}} & sel_hot_q & eligible_q;
+  assign pop_any = |pop_hot;
+  assign pop_list_hot = pop_hot & {NumQueues{!tm_pick_q}};
+  assign pop_fire = pop_any && !tm_pick_q;
+  assign tm_pop = pop_any && tm_pick_q;
 
+  // A waiting task management entry goes ahead of the command entries of its CQ.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_q     <= 1'b0;
       sel_q     <= '0;
       sel_hot_q <= '0;
+      tm_pick_q <= 1'b0;
     end else begin
       pop_q <= issue;
       if (issue) begin
         sel_q     <= arb_idx;
         sel_hot_q <= arb_grant;
+        tm_pick_q <= |(tm_waiting & arb_grant);
       end
     end
   end
 
   // ENTRY BUILD
   logic                                  c_phase_q;
+  logic                                  c_tm_q;
+  tm_cpl_t                               c_tm_entry_q;
   logic        [          AddrSplit-1:0] c_addr_low_q;
   logic                                  c_carry_q;
   logic        [AddrWidth-AddrSplit-1:0] c_base_high_q;
@@ -385,7 +437,7 @@ module mo_cpl
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
     end else begin
-      c_valid_q <= pop_fire;
+      c_valid_q <= pop_any;
     end
   end
 
@@ -393,6 +445,8 @@ module mo_cpl
   // entry is only used after a pop, so the capture needs no more than the pop cycle.
   always_ff @(posedge clk_i) begin
     if (pop_q) begin
+      c_tm_q        <= tm_pick_q;
+      c_tm_entry_q  <= tm_q;
       c_phase_q     <= sel_phase;
       c_addr_low_q  <= addr_low[AddrSplit-1:0];
       c_carry_q     <= addr_low[AddrSplit];
@@ -400,6 +454,8 @@ module mo_cpl
     end
   end
 
+  // A task management entry keeps the slot in the head field, the function in the
+  // status byte and the outcome's response in the response byte.
   always_comb begin
     entry         = '0;
     entry.cmd_id  = info_rd.cmd_id;
@@ -408,22 +464,32 @@ module mo_cpl
     entry.kind    = CplCommand;
     entry.sq_head = sq_head_i[queue_idx_t'(info_rd.sq_id)];
     entry.error   = info_rd.error;
-    case (info_rd.source)
-      AnsDevice: begin
-        if (record_rd.upiu_type == UpiuReject) begin
-          entry.response = RespRejected;
-        end else begin
-          entry.status   = record_rd.status;
-          entry.response = record_rd.response;
-          entry.flags    = record_rd.flags & FlagsKept;
-          entry.residual = record_rd.residual;
+    if (c_tm_q) begin
+      entry.cmd_id   = c_tm_entry_q.cmd_id;
+      entry.sq_id    = c_tm_entry_q.sq_id;
+      entry.kind     = CplTaskMgmt;
+      entry.sq_head  = qptr_t'(c_tm_entry_q.slot);
+      entry.error    = ErrNone;
+      entry.status   = c_tm_entry_q.func;
+      entry.response = c_tm_entry_q.response;
+    end else begin
+      case (info_rd.source)
+        AnsDevice: begin
+          if (record_rd.upiu_type == UpiuReject) begin
+            entry.response = RespRejected;
+          end else begin
+            entry.status   = record_rd.status;
+            entry.response = record_rd.response;
+            entry.flags    = record_rd.flags & FlagsKept;
+            entry.residual = record_rd.residual;
+          end
         end
-      end
-      AnsAborted: entry.response = RespAborted;
-      AnsDeviceLost: entry.response = RespDeviceLost;
-      AnsNotSent: entry.response = RespNotSent;
-      default: entry.response = RespNotSent;
-    endcase
+        AnsAborted: entry.response = RespAborted;
+        AnsDeviceLost: entry.response = RespDeviceLost;
+        AnsNotSent: entry.response = RespNotSent;
+        default: entry.response = RespNotSent;
+      endcase
+    end
   end
 
   // The upper half is incremented in two parts, the top one selected by the carry
@@ -470,7 +536,7 @@ module mo_cpl
   logic                           flight_valid;
   logic    [FlightCountWidth-1:0] flight_count;
 
-  assign flight_in = '{tag: tag_t'(pop_tag), cq: sel_q, epoch: epoch_q[sel_q]};
+  assign flight_in = '{tm: tm_pick_q, tag: tag_t'(pop_tag), cq: sel_q, epoch: epoch_q[sel_q]};
 
   mo_fifo #(
       .data_t(flight_t),
@@ -479,7 +545,7 @@ module mo_cpl
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (pop_fire),
+      .in_valid_i (pop_any),
       .in_ready_o (flight_ready),
       .in_data_i  (flight_in),
       .out_valid_o(flight_valid),
@@ -510,18 +576,24 @@ module mo_cpl
     end
     if (ack_valid_q) begin
       err_q <= '{code: ErrAxiCpl, tag_valid: 1'b1, tag: ack_q.tag, info: 16'(ack_q.cq)};
+      if (ack_q.tm) begin
+        err_q.tag_valid <= 1'b0;
+        err_q.tag       <= CqTagOffset + tag_t'(ack_q.cq);
+      end
     end
   end
 
   // Only an entry that reached memory counts toward the interrupt.
   assign post_valid   = ack_valid_q && !ack_err_q && (ack_q.epoch == epoch_q[ack_q.cq]);
 
-  assign free_valid_o = ack_valid_q;
+  assign free_valid_o = ack_valid_q && !ack_q.tm;
   assign free_tag_o   = ack_q.tag;
   assign err_valid_o  = err_valid_q;
   assign err_o        = err_q;
 
   // INTERRUPTS
+  logic [NumQueues-1:0] coal_irq;
+
   mo_cpl_coal #(
       .NumQueues(NumQueues)
   ) u_coal (
@@ -531,8 +603,15 @@ module mo_cpl
       .head_wr_i   (cq_head_wr_i),
       .post_valid_i(post_valid),
       .post_queue_i(ack_q.cq),
-      .irq_o       (irq_o)
+      .irq_o       (coal_irq)
   );
+
+  // The cause interrupt has its own mask and ignores IRQ_ENABLE.
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      irq_o[q] = coal_irq[q] || (event_irq_i && (glb_cfg_i.tm_cq == qid_t'(q)));
+    end
+  end
 
   // IDLE
   logic idle_q;
@@ -542,7 +621,7 @@ module mo_cpl
       idle_q <= 1'b1;
     end else begin
       idle_q <= lists_empty && !pick_valid_q && !link_valid_q && !pop_q &&
-                (flight_count == '0) && !ack_valid_q;
+                (flight_count == '0) && !ack_valid_q && !tm_valid_q;
     end
   end
 
@@ -560,13 +639,21 @@ module mo_cpl
   out_never_full_a :
   assert property (c_valid_q |-> out_ready);
   pop_enabled_a :
-  assert property (pop_fire |-> enable_q[sel_q] && !stopped_q[sel_q]);
+  assert property (pop_any |-> enable_q[sel_q] && !stopped_q[sel_q]);
+  tm_pop_waiting_a :
+  assert property (tm_pop |-> tm_waiting[sel_q]);
+  list_pop_nonempty_a :
+  assert property (pop_fire |-> nonempty[sel_q]);
+  tm_stable_a :
+  assert property (tm_cpl_valid_i && !tm_cpl_ready_o |=> tm_cpl_valid_i && $stable(tm_cpl_i));
+  tm_cq_range_a :
+  assert property (tm_valid_q |-> 32'(tm_cq_q) < NumQueues);
   sel_onehot_a :
   assert property (pop_q |-> $onehot(sel_hot_q) && sel_hot_q[sel_q]);
   base_next_a :
   assert property (c_valid_q |-> base_next == c_base_high_q + 1'b1);
   flight_never_full_a :
-  assert property (pop_fire |-> flight_ready);
+  assert property (pop_any |-> flight_ready);
   retire_stable_a :
   assert property (retire_valid_i && !retire_ready_o |=> retire_valid_i && $stable(retire_i));
 
@@ -584,7 +671,8 @@ module mo_cpl
                      ({1'b0, wr_after_q[q]} == {1'b0, wr_tail_q[q]} + 1'b1) ||
                      (wr_after_q[q] == '0 && {1'b0, wr_tail_q[q]} + 1'b1 == cq_cfg_i[q].size));
     eligible_a :
-    assert property (eligible_q[q] == (enable_q[q] && !stopped_q[q] && nonempty[q] && !full_q[q]));
+    assert property (eligible_q[q] == (enable_q[q] && !stopped_q[q] &&
+                                       (nonempty[q] || tm_waiting[q]) && !full_q[q]));
     full_tracks_head_a :
     assert property ($past(rst_ni) |-> full_q[q] == (wr_after_q[q] == $past(cq_head_i[q])));
     tail_range_a :
@@ -601,7 +689,7 @@ module mo_cpl
       if (pick_valid_q) begin
         held_q[tag_idx_t'(pick_q.tag)] <= 1'b1;
       end
-      if (ack_valid_q) begin
+      if (ack_valid_q && !ack_q.tm) begin
         held_q[tag_idx_t'(ack_q.tag)] <= 1'b0;
       end
     end
@@ -609,7 +697,7 @@ module mo_cpl
   tag_linked_once_a :
   assert property (pick_valid_q |-> !held_q[tag_idx_t'(pick_q.tag)]);
   free_held_a :
-  assert property (ack_valid_q |-> held_q[tag_idx_t'(ack_q.tag)]);
+  assert property (ack_valid_q && !ack_q.tm |-> held_q[tag_idx_t'(ack_q.tag)]);
   idle_means_empty_a :
   assert property (idle_q && !pick_valid_q && !ack_valid_q |-> held_q == '0);
 `endif
