@@ -28,16 +28,16 @@ module mo_tx
     input  dout_beat_t dout_beat_i,
 
     // Tag state and command events
-    input  logic                   tm_req_valid_i,
-    output logic                   tm_req_ready_o,
-    input  tm_req_t                tm_req_i,
-    input  logic                   cmd_hold_i,
-    input  logic [Cfg.NumTags-1:0] cmd_drop_i,
-    output logic                   cmd_sent_valid_o,
-    output tag_t                   cmd_sent_tag_o,
-    output logic                   cmd_done_valid_o,
-    output tag_t                   cmd_done_tag_o,
-    output logic                   cmd_done_dropped_o,
+    input  logic                      tm_req_valid_i,
+    output logic                      tm_req_ready_o,
+    input  tm_req_t                   tm_req_i,
+    input  logic                      cmd_hold_i,
+    input  logic    [Cfg.NumTags-1:0] cmd_drop_i,
+    output logic                      cmd_sent_valid_o,
+    output tag_t                      cmd_sent_tag_o,
+    output logic                      cmd_done_valid_o,
+    output tag_t                      cmd_done_tag_o,
+    output logic                      cmd_done_dropped_o,
 
     // Link transmit stream
     output logic [LinkDataWidth-1:0] link_tx_data_o,
@@ -47,7 +47,6 @@ module mo_tx
     input  logic                     link_tx_ready_i
 );
 
-  assign tm_req_ready_o = 1'b0;
 
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CtxDepth = 2;
@@ -76,6 +75,12 @@ module mo_tx
     TxData
   } tx_state_e;
 
+  typedef enum logic [1:0] {
+    PacketCommand,
+    PacketDataOut,
+    PacketTaskMgmt
+  } packet_e;
+
   // COMMAND QUEUE AND CONTEXT PREFETCH
   logic                           queue_valid;
   logic                           queue_ready;
@@ -94,7 +99,7 @@ module mo_tx
   cmd_entry_t                     ctx_entry;
   cmd_entry_t                     ctx_head;
   logic       [CtxCountWidth-1:0] ctx_count;
-  logic                           pick_cmd;
+  logic                           ctx_pop;
 
   mo_fifo #(
       .data_t(tag_t),
@@ -137,6 +142,8 @@ module mo_tx
   assign ctx_entry.tag = pend_tag;
   assign ctx_entry.ctx = ctx_rsp_i;
 
+  // A command stays at the head of this FIFO until its first beat goes out or it is
+  // dropped, so a hold or an abort that comes while it waits still stops it.
   mo_fifo #(
       .data_t(cmd_entry_t),
       .Depth (CtxDepth)
@@ -148,14 +155,39 @@ module mo_tx
       .in_ready_o (ctx_in_ready),
       .in_data_i  (ctx_entry),
       .out_valid_o(ctx_valid),
-      .out_ready_i(pick_cmd),
+      .out_ready_i(ctx_pop),
       .out_data_o (ctx_head),
       .count_o    (ctx_count)
   );
 
+  // HEAD COMMAND CHECK
+  // The drop lookup is registered to keep the tag decode off the pick. The head is
+  // only sent or dropped once its lookup has been taken in an earlier cycle.
+  logic head_fresh_q;
+  logic head_drop_q;
+  logic head_drop;
+  logic cmd_ok;
+  logic link_cmd_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_fresh_q <= 1'b0;
+      head_drop_q  <= 1'b0;
+    end else begin
+      head_fresh_q <= ctx_valid && !ctx_pop;
+      head_drop_q  <= cmd_drop_i[ctx_head.tag[TagIdxWidth-1:0]];
+    end
+  end
+
+  // A dropped command and a finished one would share cmd_done, so the drop waits a cycle.
+  assign head_drop = ctx_valid && head_fresh_q && head_drop_q && !link_cmd_done;
+  assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !cmd_hold_i;
+
   // HEADER BUILDERS
   upiu_hdr_t cmd_hdr;
   upiu_hdr_t dout_hdr;
+  upiu_hdr_t tm_hdr;
+  logic      tm_names_tag;
 
   always_comb begin
     cmd_hdr = '0;
@@ -191,85 +223,96 @@ module mo_tx
     dout_hdr.word2 = dout_seg_i.offset;
   end
 
+  assign tm_names_tag = (tm_req_i.func == TmAbortTask) || (tm_req_i.func == TmQueryTask);
+
+  always_comb begin
+    tm_hdr = '0;
+    tm_hdr.upiu_type = UpiuTmReq;
+    tm_hdr.lun = tm_req_i.lun;
+    tm_hdr.task_tag = tm_req_i.task_tag;
+    tm_hdr.func = tm_req_i.func;
+    tm_hdr.word2[7:0] = tm_req_i.lun;
+    if (tm_names_tag) begin
+      tm_hdr.word3[7:0] = tm_req_i.target_tag;
+    end
+  end
+
   // PACKET ARBITER
+  // Every packet pushes its first header beat in the cycle it is picked, straight
+  // from its source. A command also needs the beat to land in the output register,
+  // so that it is offered in the next cycle and counted as sent there.
   tx_state_e                     state_q;
   logic      [ BeatIdxWidth-1:0] beat_q;
-  logic                          is_dout_q;
+  packet_e                       packet_q;
   logic                          last_dout_q;
   tag_t                          cur_tag_q;
   upiu_hdr_t                     hdr_q;
   logic      [LinkKeepWidth-1:0] keep_last_q;
-  logic                          boundary;
+  logic                          idle;
+  logic                          tm_turn;
+  logic                          dout_turn;
+  logic                          cmd_turn;
+  logic                          pick_tm;
   logic                          pick_dout;
-  logic                          cmd_first_beat;
+  logic                          pick_cmd;
   logic                          header_last;
-  logic                          prefer_dout;
-  logic                          hdr_load;
-  logic                          aborting_cur_q;
-  logic                          drop;
   logic                          push_valid;
   logic                          push_ready;
+  logic                          push_direct;
   logic                          push_fire;
   tx_beat_t                      push_beat;
   logic                          packet_end;
-  logic                          link_cmd_done;
+  upiu_hdr_t                     next_hdr;
 
-  assign cmd_first_beat = (state_q == TxHeader) && !is_dout_q && (beat_q == '0);
-  assign header_last = !is_dout_q && (beat_q == LastHeaderBeat);
+  // Task management first, then Data Out and commands take turns when both wait.
+  assign idle             = (state_q == TxIdle);
+  assign tm_turn          = tm_req_valid_i;
+  assign dout_turn        = !tm_turn && dout_seg_valid_i && (!cmd_ok || !last_dout_q);
+  assign cmd_turn         = !tm_turn && !dout_turn && cmd_ok;
 
-  // The abort lookup is registered to keep it off the beat path, so an abort is seen
-  // one cycle after it starts. A command whose abort starts in the cycle of its first
-  // beat then goes out, as one whose abort comes a cycle later would.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aborting_cur_q <= 1'b0;
-    end else if (pick_cmd) begin
-      aborting_cur_q <= cmd_drop_i[ctx_head.tag[TagIdxWidth-1:0]];
-    end else begin
-      aborting_cur_q <= cmd_drop_i[cur_tag_q[TagIdxWidth-1:0]];
-    end
-  end
+  assign pick_tm          = idle && tm_turn && push_ready;
+  assign pick_dout        = idle && dout_turn && push_ready;
+  assign pick_cmd         = idle && cmd_turn && push_direct;
 
-  // A dropped command and a finished one would share cmd_done, so the drop waits a cycle.
-  assign drop = cmd_first_beat && aborting_cur_q && !link_cmd_done;
-
-  // Data Out and commands take turns when both wait.
-  assign boundary = (state_q == TxIdle) || packet_end;
-  assign prefer_dout = dout_seg_valid_i && (!ctx_valid || !last_dout_q);
-  assign pick_dout = boundary && prefer_dout;
-  assign pick_cmd = boundary && ctx_valid && !prefer_dout;
+  assign tm_req_ready_o   = pick_tm;
   assign dout_seg_ready_o = pick_dout;
+  assign ctx_pop          = pick_cmd || head_drop;
+
+  assign header_last      = (beat_q == LastHeaderBeat);
+  assign next_hdr         = tm_turn ? tm_hdr : dout_turn ? dout_hdr : cmd_hdr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= TxIdle;
-      beat_q <= '0;
-      is_dout_q <= 1'b0;
+      state_q     <= TxIdle;
+      beat_q      <= '0;
+      packet_q    <= PacketCommand;
       last_dout_q <= 1'b0;
-    end else if (pick_cmd || pick_dout) begin
-      state_q <= TxHeader;
-      beat_q <= '0;
-      is_dout_q <= pick_dout;
-      last_dout_q <= pick_dout;
-    end else if (packet_end || drop) begin
+    end else if (pick_tm || pick_dout || pick_cmd) begin
+      state_q  <= TxHeader;
+      beat_q   <= BeatIdxWidth'(1);
+      packet_q <= pick_tm ? PacketTaskMgmt : pick_dout ? PacketDataOut : PacketCommand;
+      if (!pick_tm) begin
+        last_dout_q <= pick_dout;
+      end
+    end else if (packet_end) begin
       state_q <= TxIdle;
-    end else if (state_q == TxHeader && push_fire) begin
+    end else if ((state_q == TxHeader) && push_fire) begin
       beat_q <= beat_q + 1'b1;
-      if (beat_q == LastHeaderBeat) begin
+      if (header_last) begin
         state_q <= TxData;
       end
     end
   end
 
-  // The header register is only read in TxHeader, so it loads the preferred header
-  // whenever it is not in use, and the wide load does not wait for the pick.
-  assign hdr_load = (state_q != TxHeader) || (header_last && push_ready);
-
+  // The header register loads whatever source is on turn while idle, so the wide load
+  // does not wait for the pick.
   always_ff @(posedge clk_i) begin
-    if (hdr_load) begin
-      hdr_q <= prefer_dout ? dout_hdr : cmd_hdr;
+    if (idle) begin
+      hdr_q <= next_hdr;
     end
-    if (pick_cmd) begin
+    if (pick_tm) begin
+      cur_tag_q <= tm_req_i.task_tag;
+    end else if (pick_cmd) begin
       cur_tag_q <= ctx_head.tag;
     end else if (pick_dout) begin
       cur_tag_q   <= dout_seg_i.tag;
@@ -282,14 +325,19 @@ module mo_tx
     push_valid = 1'b0;
     push_beat = '0;
     push_beat.tag = cur_tag_q;
+    push_beat.beat.keep = '1;
     case (state_q)
+      TxIdle: begin
+        push_valid = pick_tm || pick_dout || pick_cmd;
+        push_beat.beat.data = next_hdr[LinkDataWidth-1:0];
+        push_beat.cmd_first = cmd_turn;
+        push_beat.tag = ctx_head.tag;
+      end
       TxHeader: begin
-        push_valid = !(cmd_first_beat && aborting_cur_q);
+        push_valid = 1'b1;
         push_beat.beat.data = hdr_q[LinkDataWidth*beat_q+:LinkDataWidth];
-        push_beat.beat.keep = '1;
-        push_beat.beat.last = header_last;
-        push_beat.cmd_first = cmd_first_beat;
-        push_beat.cmd_last = header_last;
+        push_beat.beat.last = (packet_q != PacketDataOut) && header_last;
+        push_beat.cmd_last = (packet_q == PacketCommand) && header_last;
       end
       TxData: begin
         push_valid = dout_beat_valid_i;
@@ -302,42 +350,62 @@ module mo_tx
   end
 
   assign push_fire = push_valid && push_ready;
-  // The abort check can only hold back the first header beat, never a last one, so
-  // the packet end is decoded without it to keep the tag lookup off the next pick.
-  assign packet_end = push_ready && (((state_q == TxHeader) && header_last)
-                                     || ((state_q == TxData) && dout_beat_valid_i
-                                         && dout_beat_i.last));
+  assign packet_end = push_fire && push_beat.beat.last;
   assign dout_beat_ready_o = (state_q == TxData) && push_ready;
 
   // LINK OUTPUT REGISTER
-  logic     out_valid;
-  tx_beat_t out_beat;
+  // A register with a skid entry behind it. Only beats pushed while the skid entry is
+  // free and the register can load go straight to the link, which is what a
+  // command's first beat waits for.
+  logic     main_valid_q;
+  tx_beat_t main_q;
+  logic     skid_valid_q;
+  tx_beat_t skid_q;
+  logic     main_load;
+  logic     offered_q;  // the beat in the output register was offered in the last cycle
 
-  mo_skid #(
-      .data_t(tx_beat_t)
-  ) u_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push_valid),
-      .in_ready_o (push_ready),
-      .in_data_i  (push_beat),
-      .out_valid_o(out_valid),
-      .out_ready_i(link_tx_ready_i),
-      .out_data_o (out_beat)
-  );
+  assign main_load   = !main_valid_q || link_tx_ready_i;
+  assign push_ready  = !skid_valid_q;
+  assign push_direct = !skid_valid_q && main_load;
 
-  assign link_tx_data_o = out_beat.beat.data;
-  assign link_tx_keep_o = out_beat.beat.keep;
-  assign link_tx_last_o = out_beat.beat.last;
-  assign link_tx_valid_o = out_valid;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      offered_q    <= 1'b0;
+    end else begin
+      offered_q <= main_valid_q && !link_tx_ready_i;
+      if (main_load) begin
+        main_valid_q <= skid_valid_q || push_fire;
+        skid_valid_q <= 1'b0;
+      end else if (push_fire) begin
+        skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (main_load) begin
+      main_q <= skid_valid_q ? skid_q : push_beat;
+    end
+    if (push_fire && !main_load) begin
+      skid_q <= push_beat;
+    end
+  end
+
+  assign link_tx_data_o = main_q.beat.data;
+  assign link_tx_keep_o = main_q.beat.keep;
+  assign link_tx_last_o = main_q.beat.last;
+  assign link_tx_valid_o = main_valid_q;
 
   // COMMAND EVENTS
-  assign link_cmd_done = out_valid && link_tx_ready_i && out_beat.cmd_last;
-  assign cmd_sent_valid_o = out_valid && link_tx_ready_i && out_beat.cmd_first;
-  assign cmd_sent_tag_o = out_beat.tag;
-  assign cmd_done_valid_o = link_cmd_done || drop;
-  assign cmd_done_tag_o = link_cmd_done ? out_beat.tag : cur_tag_q;
-  assign cmd_done_dropped_o = drop;
+  // A command is sent from the first cycle its first beat is offered, accepted or not.
+  assign link_cmd_done = main_valid_q && link_tx_ready_i && main_q.cmd_last;
+  assign cmd_sent_valid_o = main_valid_q && main_q.cmd_first && !offered_q;
+  assign cmd_sent_tag_o = main_q.tag;
+  assign cmd_done_valid_o = link_cmd_done || head_drop;
+  assign cmd_done_tag_o = link_cmd_done ? main_q.tag : ctx_head.tag;
+  assign cmd_done_dropped_o = head_drop;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -357,12 +425,15 @@ module mo_tx
     end
   end
 
+  // Context reads
   ctx_rsp_paired_a :
   assert property (ctx_rsp_valid_i |-> pend_valid && ctx_in_ready);
   ctx_outstanding_a :
   assert property (pend_count + ctx_count <= CtxCountWidth'(CtxDepth));
   pend_room_a :
   assert property (ctx_rd_valid_o && ctx_rd_ready_i |-> pend_in_ready);
+
+  // Handshakes
   dout_seg_length_a :
   assert property (dout_seg_valid_i |-> dout_seg_i.length != '0);
   dout_last_count_a :
@@ -376,18 +447,35 @@ module mo_tx
   assert property (dout_beat_valid_i && !dout_beat_ready_o |=> dout_beat_valid_i && $stable(
       dout_beat_i
   ));
+  tm_req_stable_a :
+  assert property (tm_req_valid_i && !tm_req_ready_o |=> tm_req_valid_i && $stable(tm_req_i));
   link_stable_a :
   assert property (link_tx_valid_o && !link_tx_ready_i |=> link_tx_valid_o && $stable(
       {link_tx_data_o, link_tx_keep_o, link_tx_last_o}
   ));
+
+  // Arbiter
   one_pick_a :
-  assert property (!(pick_cmd && pick_dout));
-  header_loaded_a :
-  assert property (pick_cmd || pick_dout |-> hdr_load);
-  packet_end_a :
-  assert property (packet_end == (push_fire && push_beat.beat.last));
-  drop_only_first_a :
-  assert property (drop |-> cmd_first_beat && !push_fire);
+  assert property ($onehot0({pick_tm, pick_dout, pick_cmd}));
+  tm_first_a :
+  assert property (idle && tm_req_valid_i && push_ready |-> pick_tm);
+  hold_stops_command_a :
+  assert property (cmd_hold_i |-> !pick_cmd);
+  no_drop_and_pick_a :
+  assert property (!(pick_cmd && head_drop));
+  skid_only_when_full_a :
+  assert property (skid_valid_q |-> main_valid_q);
+
+  // A command's first beat is offered in the cycle after its pick, and reported then.
+  command_offered_next_a :
+  assert property (pick_cmd |=> link_tx_valid_o && main_q.cmd_first && cmd_sent_valid_o &&
+                   cmd_sent_tag_o == $past(
+      ctx_head.tag
+  ));
+  command_first_direct_a :
+  assert property (skid_valid_q |-> !skid_q.cmd_first);
+  sent_once_a :
+  assert property (cmd_sent_valid_o && !link_tx_ready_i |=> !cmd_sent_valid_o);
 `endif
 
 endmodule
