@@ -13,13 +13,18 @@
 #define MO_REG_DOUT_SEG     0x001Cu
 #define MO_REG_GRANT_LIMIT  0x0020u
 #define MO_REG_TM_CQ        0x0024u
+#define MO_REG_INT_CAUSE    0x0028u
+#define MO_REG_INT_MASK     0x002Cu
 #define MO_REG_ERR_COUNT    0x0030u
 #define MO_REG_ERR_LOG      0x0034u
 #define MO_REG_ERR_LOST     0x0038u
 #define MO_REG_LATE_COUNT   0x003Cu
+#define MO_REG_TICK         0x0040u
+#define MO_REG_CMD_TIMEOUT  0x0044u
+#define MO_REG_TM_TIMEOUT   0x0048u
 
 #define MO_ID_VALUE         0x4D4F5546u
-#define MO_VERSION_VALUE    0x00010000u
+#define MO_VERSION_VALUE    0x00020000u
 
 /* CAPS */
 #define MO_CAPS_TAGS_SHIFT    0
@@ -42,6 +47,20 @@
 #define MO_GRANT_LIMIT_MASK   0x00000007u
 #define MO_TM_CQ_MASK         0x0000001Fu
 
+/* INT_CAUSE and INT_MASK (INT_CAUSE is write 1 to clear) */
+#define MO_INT_ERROR          0x00000001u
+#define MO_INT_FATAL          0x00000002u
+#define MO_INT_HALT           0x00000004u
+#define MO_INT_TM             0x00000008u
+
+/* Timers */
+#define MO_TICK_MASK          0x0000FFFFu
+#define MO_TICK_MIN           256u
+#define MO_TICK_RESET         4096u
+#define MO_CMD_TIMEOUT_MASK   0x00007FFFu
+#define MO_TM_TIMEOUT_MASK    0x00007FFFu
+#define MO_TM_TIMEOUT_RESET   1024u
+
 /* ERR_LOG */
 #define MO_ERR_LOG_CODE_SHIFT     0
 #define MO_ERR_LOG_CODE_MASK      0x000000FFu
@@ -59,9 +78,57 @@
 #define MO_ERR_SRC_COMPLETION 3u
 #define MO_ERR_SRC_RTT        4u
 #define MO_ERR_SRC_REGISTERS  5u
+#define MO_ERR_SRC_RECOVERY   6u
 
 /* Doorbell errors name the queue in the log's tag field, plus this for a CQ */
 #define MO_ERR_LOG_CQ_OFFSET  0x20u
+
+/* TASK MANAGEMENT SLOTS (0 to 6 for software, 7 for escalation) */
+#define MO_TM_SLOTS           8u
+#define MO_TM_ESC_SLOT        7u
+#define MO_TM_SLOT_BASE(s)    (0x0100u + 0x10u * (uint32_t)(s))
+
+#define MO_TM_REQ(s)          (MO_TM_SLOT_BASE(s) + 0x00u)
+#define MO_TM_CMD_ID(s)       (MO_TM_SLOT_BASE(s) + 0x04u)
+#define MO_TM_DOORBELL(s)     (MO_TM_SLOT_BASE(s) + 0x08u)
+#define MO_TM_STATUS(s)       (MO_TM_SLOT_BASE(s) + 0x0Cu)
+
+/* TM_REQ */
+#define MO_TM_REQ_FUNC_SHIFT  0
+#define MO_TM_REQ_FUNC_MASK   0x000000FFu
+#define MO_TM_REQ_LUN_SHIFT   8
+#define MO_TM_REQ_LUN_MASK    0x0000FF00u
+#define MO_TM_REQ_SQ_SHIFT    16
+#define MO_TM_REQ_SQ_MASK     0x001F0000u
+
+#define MO_TM_CMD_ID_MASK     0x0000FFFFu
+#define MO_TM_DOORBELL_GO     0x00000001u
+
+/* TM_STATUS */
+#define MO_TM_STATUS_BUSY          0x00000001u
+#define MO_TM_STATUS_OUTCOME_SHIFT 1
+#define MO_TM_STATUS_OUTCOME_MASK  0x0000000Eu
+#define MO_TM_STATUS_SERVICE_SHIFT 8
+#define MO_TM_STATUS_SERVICE_MASK  0x0000FF00u
+
+/* OUTCOME values */
+#define MO_TM_OUT_DEVICE      1u
+#define MO_TM_OUT_NOT_FOUND   2u
+#define MO_TM_OUT_REJECTED    3u
+#define MO_TM_OUT_TIMED_OUT   4u
+#define MO_TM_OUT_DEVICE_LOST 5u
+#define MO_TM_OUT_INVALID     6u
+
+/* Task management functions, in our own encoding */
+#define MO_TM_ABORT_TASK      0x01u
+#define MO_TM_CLEAR_TASK_SET  0x04u
+#define MO_TM_LU_RESET        0x08u
+#define MO_TM_TARGET_RESET    0x10u
+#define MO_TM_QUERY_TASK      0x80u
+
+/* Service responses; FUNCTION COMPLETE and FUNCTION SUCCEEDED are success */
+#define MO_TM_FUNCTION_COMPLETE  0x00u
+#define MO_TM_FUNCTION_SUCCEEDED 0x08u
 
 /* QUEUE REGISTERS */
 #define MO_SQ_BASE(n)         (0x1000u + 0x40u * (uint32_t)(n))
@@ -204,6 +271,23 @@ struct mo_cpl_entry {
   uint32_t residual;
 };
 
+/* Task management entry, kind MO_CPL_KIND_TASK_MGMT in the same 16 bytes */
+#define MO_TM_CPL_OFF_SLOT      4u
+#define MO_TM_CPL_OFF_FUNC      6u
+#define MO_TM_CPL_OFF_RESPONSE  7u
+#define MO_TM_CPL_SLOT_MASK     0x07u
+
+struct mo_tm_cpl_entry {
+  uint16_t cmd_id;        /* target of Abort Task, Query Task and escalation, else 0 */
+  uint8_t  sq_id;         /* target's SQ, else 0 */
+  uint8_t  phase_kind;
+  uint8_t  slot;          /* bits 2:0 */
+  uint8_t  reserved5;
+  uint8_t  func;
+  uint8_t  response;      /* service response or MO_RESP_* for an engine outcome */
+  uint8_t  reserved8[8];
+};
+
 /* UTP response values written by the engine */
 #define MO_RESP_TARGET_SUCCESS  0x00u
 #define MO_RESP_TARGET_FAILURE  0x01u
@@ -211,6 +295,9 @@ struct mo_cpl_entry {
 #define MO_RESP_ABORTED         0x81u
 #define MO_RESP_DEVICE_LOST     0x82u
 #define MO_RESP_NOT_SENT        0x83u
+#define MO_RESP_NOT_FOUND       0x84u
+#define MO_RESP_TIMED_OUT       0x85u
+#define MO_RESP_INVALID         0x86u
 
 /* SCSI status */
 #define MO_SCSI_GOOD            0x00u
@@ -233,7 +320,6 @@ struct mo_cpl_entry {
 #define MO_ERR_RX_ANSWER_KIND   0x16u
 #define MO_ERR_RX_UNKNOWN_TYPE  0x17u
 #define MO_ERR_RX_RTT_ABORTING  0x18u
-#define MO_ERR_RX_UNEXPECTED    0x19u
 #define MO_ERR_AXI_DATA         0x20u
 #define MO_ERR_AXI_LIST         0x21u
 #define MO_ERR_AXI_DESC         0x22u
@@ -242,11 +328,15 @@ struct mo_cpl_entry {
 #define MO_ERR_LIST_ENTRY       0x25u
 #define MO_ERR_DOORBELL         0x40u
 #define MO_ERR_TM_BUSY          0x41u
+#define MO_ERR_TM_TIMEOUT       0x42u
+#define MO_ERR_DEVICE_LOST      0x43u
+#define MO_ERR_CMD_TIMEOUT      0x44u
 
 #if defined(__STDC_VERSION__) && __STDC_VERSION__ >= 201112L
 _Static_assert(sizeof(struct mo_desc) == MO_DESC_BYTES, "descriptor layout");
 _Static_assert(sizeof(struct mo_list_entry) == MO_LIST_ENTRY_BYTES, "list entry layout");
 _Static_assert(sizeof(struct mo_cpl_entry) == MO_CPL_BYTES, "completion entry layout");
+_Static_assert(sizeof(struct mo_tm_cpl_entry) == MO_CPL_BYTES, "task management entry layout");
 #endif
 
 #endif
