@@ -61,9 +61,6 @@ module mo_rx
     output err_ev_t  err_o
 );
 
-  assign tm_resp_valid_o = 1'b0;
-  assign tm_resp_o = '0;
-
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned GrantDepth = 3;
@@ -88,21 +85,22 @@ module mo_rx
   logic beat_ready;
   logic beat_in_ready;
   rx_beat_t beat;
-  // The beat buffer is sized for the check latency and its fill level steers nothing.
-  // verilator lint_off UNUSEDSIGNAL
-  beat_count_t beat_count;
-  // verilator lint_on UNUSEDSIGNAL
   logic cmd_push;
   logic cmd_in_ready;
   rx_cmd_t cmd_in;
   logic cmd_valid;
   logic cmd_ready;
   rx_cmd_t cmd;
-  cmd_count_t cmd_count;
   logic grant_push;
   logic grant_in_ready;
   grant_t grant_in;
+  // The beat buffer is sized for the check latency, and decisions push in their
+  // own cycle against ready, so no fill level steers anything.
+  // verilator lint_off UNUSEDSIGNAL
+  beat_count_t beat_count;
+  cmd_count_t cmd_count;
   grant_fill_t grant_fill;
+  // verilator lint_on UNUSEDSIGNAL
 
   // TAG STATE
   grant_count_t [NumTags-1:0] grant_count;
@@ -121,6 +119,10 @@ module mo_rx
 
   // EVENTS
   logic route_late;
+  logic route_tm;
+  tm_resp_t route_tm_rec;
+  logic tm_valid_q;
+  tm_resp_t tm_q;
   logic route_err;
   err_ev_t route_err_ev;
   logic late_q;
@@ -170,13 +172,13 @@ module mo_rx
       .alloc_i        (alloc_i),
       .live_i         (live_i),
       .answered_i     (answered_i),
-      .aborting_i     (rtt_block_i),
+      .rtt_block_i    (rtt_block_i),
       .claimed_i      (claimed),
       .grant_count_i  (grant_count),
-      .cmd_space_i    (32'(cmd_count) <= CmdDepth - 2),
+      .cmd_space_i    (cmd_in_ready),
       .cmd_valid_o    (cmd_push),
       .cmd_o          (cmd_in),
-      .grant_space_i  (32'(grant_fill) <= GrantDepth - 2),
+      .grant_space_i  (grant_in_ready),
       .grant_valid_o  (grant_push),
       .grant_o        (grant_in),
       .claim_valid_o  (claim),
@@ -184,7 +186,7 @@ module mo_rx
   );
 
   // BUFFERS
-  // Beats wait here while their header is checked, about five cycles behind the tap.
+  // Beats wait here while their header is checked, about four cycles behind the tap.
   mo_fifo #(
       .data_t(rx_beat_t),
       .Depth (BeatDepth)
@@ -273,6 +275,8 @@ module mo_rx
       .out_last_taken_i(out_last_taken),
       .answer_valid_o  (answer_valid_o),
       .answer_o        (answer_o),
+      .tm_resp_valid_o (route_tm),
+      .tm_resp_o       (route_tm_rec),
       .late_o          (route_late),
       .err_valid_o     (route_err),
       .err_o           (route_err_ev)
@@ -311,9 +315,11 @@ module mo_rx
     if (!rst_ni) begin
       late_q      <= 1'b0;
       err_valid_q <= 1'b0;
+      tm_valid_q  <= 1'b0;
     end else begin
       late_q      <= route_late;
       err_valid_q <= route_err;
+      tm_valid_q  <= route_tm;
     end
   end
 
@@ -321,9 +327,14 @@ module mo_rx
     if (route_err) begin
       err_q <= route_err_ev;
     end
+    if (route_tm) begin
+      tm_q <= route_tm_rec;
+    end
   end
 
   assign late_o = late_q;
+  assign tm_resp_valid_o = tm_valid_q;
+  assign tm_resp_o = tm_q;
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
   assign tag_err_valid_o = err_valid_q && err_q.tag_valid;
@@ -343,6 +354,8 @@ module mo_rx
   assert property (cmd_push |-> cmd_in_ready);
   grant_room_a :
   assert property (grant_push |-> grant_in_ready);
+  tm_alone_a :
+  assert property (tm_resp_valid_o |-> !err_valid_o && !late_o);
 `endif
 
 endmodule

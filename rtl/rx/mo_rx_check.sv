@@ -28,7 +28,7 @@ module mo_rx_check
     // Tag state
     input logic [NumTags-1:0]                      live_i,
     input logic [NumTags-1:0]                      answered_i,
-    input logic [NumTags-1:0]                      aborting_i,
+    input logic [NumTags-1:0]                      rtt_block_i,
     input logic [NumTags-1:0]                      claimed_i,
     input logic [NumTags-1:0][GrantCountWidth-1:0] grant_count_i,
 
@@ -44,11 +44,15 @@ module mo_rx_check
 );
 
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
+  localparam int unsigned LenHighWidth = LenWidth - XferLenWidth;
+  localparam int unsigned LowWidth = XferLenWidth / 2;
+  localparam int unsigned HighWidth = XferLenWidth - LowWidth;
   localparam logic [1:0] LastHdrBeat = 2'(HeaderBeats - 1);
   localparam logic [XferLenWidth-1:0] MaxXferLen = XferLenWidth'(MaxTransferBytes);
   localparam logic [LinkKeepWidth-1:0] FullKeep = '1;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
+  typedef logic [XferLenWidth-1:0] xfer_len_t;
 
   // Each header field is read on the beat that carries it.
   // Bytes 24 to 31 and byte 5 are never checked.
@@ -65,11 +69,21 @@ module mo_rx_check
   logic                           trigger;
   logic                           trigger_space;
   logic                           trigger_fire;
+  logic                           one_beat_hold;
 
   // Header fields
   logic      [               5:0] type_q;
-  logic                           rtt_q;
   logic      [               1:0] type_high_q;
+  logic                           din_q;
+  logic                           rtt_q;
+  logic                           resp_q;
+  logic                           query_q;
+  logic                           nop_q;
+  logic                           reject_q;
+  logic                           tm_q;
+  logic                           known_q;
+  logic                           type_known;
+  logic                           reject_tm_q;
   logic      [               7:0] flags_q;
   lun_t                           lun_q;
   tag_t                           tag_q;
@@ -86,21 +100,22 @@ module mo_rx_check
   logic      [BeatCountWidth-1:0] seg_beats_q;
   logic      [BeatCountWidth-1:0] total_beats_q;
 
-  // Checks
-  logic      [        LenWidth:0] sum;
-  logic      [        LenWidth:0] sum_q;
+  // Offset and length checks
+  len_t                           check_len;
+  xfer_len_t                      len_q;
   logic                           off_match_q;
   logic                           len_ok_q;
-  logic                           decide_q;
-  logic                           hdr_complete_q;
-  logic                           hdr_last_q;
+
+  // Flag samples
   tag_t                           flag_tag;
   tag_idx_t                       flag_idx;
   logic                           flag_in_range;
+  logic                           fresh_q;  // flags already taken for the beat 0 at the tap
   logic                           live_q;
   logic                           done_q;
-  logic                           aborting_q;
+  logic                           blocked_q;
   logic                           grant_full_q;
+  logic                           stale_q;  // table write for the tag after its compare
 
   // Body length
   logic      [BeatCountWidth-1:0] body_rem_q;
@@ -111,42 +126,48 @@ module mo_rx_check
   logic                           pkt_claim_q;
 
   // Receive table
-  rx_row_t                        row_q;
   rx_row_t                        ram_row;
+  rx_row_t                        ram_q;
+  rx_row_t                        row;
+  rx_row_t                        row_q;  // the row the compares were made against
+  xfer_len_t                      alloc_len;
   rx_row_t                        alloc_row;
-  rx_row_t                        bypass_row_q;
-  logic                           bypass_q;
+  rx_row_t                        fwd_row_q;
+  logic                           fwd_valid_q;
   logic                           load_q;
   logic                           rd_req;
+  logic                           rd_fire;
   tag_idx_t                       rd_idx;
-  logic                           wr_req;
-  tag_idx_t                       wr_idx;
-  rx_row_t                        wr_row;
-  logic                           patch;
-  logic                           wb_valid_q;
+  logic                           wr_valid_q;
+  tag_idx_t                       wr_idx_q;
+  rx_row_t                        wr_row_q;
+  logic                           wr_hit_rd;
+  logic                           wr_hit_tag;
+  logic                           wb_now;
+  logic                           wb_valid_q;  // second half of the write-back add
   tag_idx_t                       wb_idx_q;
-  rx_row_t                        wb_row_q;
-  logic                           alloc_ready_q;
+  logic      [        LowWidth:0] wb_next_low_q;  // low half with its carry
+  logic      [        LowWidth:0] wb_rem_low_q;  // low half with its borrow
+  logic      [     HighWidth-1:0] rem_high;
+  logic      [     HighWidth-1:0] next_high;
+  rx_row_t                        wb_row;
+  logic                           hold_valid_q;
+  tag_idx_t                       hold_idx_q;
+  rx_row_t                        hold_row_q;
 
   // Decision
-  logic                           is_din;
-  logic                           is_rtt;
-  logic                           is_resp;
-  logic                           is_query;
-  logic                           is_nop;
-  logic                           is_reject;
-  logic                           is_tm;
-  logic                           known;
-  logic                           reject_tm;
+  logic                           hdr_complete;
+  logic                           hdr_last;
   logic                           hands_over;
   logic                           kind_match;
   logic                           framing_bad;
   rx_route_e                      route;
-  logic                           check_len;
+  logic                           check_body;
   logic                           answer;
   logic                           pass_grant;
   logic                           write_back;
   logic                           late;
+  logic                           tm_event;
   err_code_e                      err_code;
   logic                           err_on_tag;
 
@@ -154,9 +175,12 @@ module mo_rx_check
   assign hdr_beat0 = in_header && (hdr_beat_q == '0);
   assign trigger = in_header && (hdr_beat_q == LastHdrBeat || beat_i.last);
 
-  // A decision pushes one command, and for an RTT one grant, in the next cycle.
-  assign trigger_space = cmd_space_i && (grant_space_i || hdr_beat0 || type_q != UpiuRtt);
-  assign beat_ready_o = !(beat_valid_i && trigger) || trigger_space;
+  // A one-beat packet waits a cycle at the tap so that its tag's flags can be taken.
+  assign one_beat_hold = hdr_beat0 && beat_i.last && !fresh_q;
+
+  // A decision pushes one command, and for an RTT one grant, in its own cycle.
+  assign trigger_space = cmd_space_i && (grant_space_i || !rtt_q || hdr_beat0);
+  assign beat_ready_o = !(beat_valid_i && trigger) || (trigger_space && !one_beat_hold);
   assign trigger_fire = beat_fire_i && trigger;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,20 +200,53 @@ module mo_rx_check
   end
 
   // HEADER CAPTURE
-  // The RTT flag is kept from the first beat, so the offset sum starts from a
-  // flip-flop select rather than a type decode.
-  assign sum = {1'b0, in_hdr.word2} + {1'b0, rtt_q ? in_hdr.word3 : seg_len_q};
+  // The type is decoded on the first beat, so the decision reads single flags.
+  // The length under check is selected on beat 2, and the compares against the
+  // table row get that cycle to themselves.
+  assign check_len = rtt_q ? in_hdr.word3 : seg_len_q;
+  assign type_known = (in_hdr.reserved0 == '0) && (in_hdr.upiu_type inside {
+      UpiuDataIn, UpiuRtt, UpiuResponse, UpiuQueryResp, UpiuNopIn, UpiuReject, UpiuTmResp});
+
+  // First-beat fields are taken while the beat waits at the tap, so a one-beat
+  // packet has them by the cycle it is decided.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      type_q      <= '0;
+      type_high_q <= '0;
+      din_q       <= 1'b0;
+      rtt_q       <= 1'b0;
+      resp_q      <= 1'b0;
+      query_q     <= 1'b0;
+      nop_q       <= 1'b0;
+      reject_q    <= 1'b0;
+      tm_q        <= 1'b0;
+      known_q     <= 1'b0;
+      flags_q     <= '0;
+      lun_q       <= '0;
+      tag_q       <= '0;
+      status_q    <= '0;
+      response_q  <= '0;
+    end else if (beat_valid_i && hdr_beat0) begin
+      type_q <= in_hdr.upiu_type;
+      type_high_q <= in_hdr.reserved0;
+      din_q <= (in_hdr.upiu_type == UpiuDataIn);
+      rtt_q <= (in_hdr.upiu_type == UpiuRtt);
+      resp_q <= (in_hdr.upiu_type == UpiuResponse);
+      query_q <= (in_hdr.upiu_type == UpiuQueryResp);
+      nop_q <= (in_hdr.upiu_type == UpiuNopIn);
+      reject_q <= (in_hdr.upiu_type == UpiuReject);
+      tm_q <= (in_hdr.upiu_type == UpiuTmResp);
+      known_q <= type_known;
+      flags_q <= in_hdr.flags;
+      lun_q <= in_hdr.lun;
+      tag_q <= in_hdr.task_tag;
+      status_q <= in_hdr.status;
+      response_q <= in_hdr.response;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      type_q        <= '0;
-      rtt_q         <= 1'b0;
-      type_high_q   <= '0;
-      flags_q       <= '0;
-      lun_q         <= '0;
-      tag_q         <= '0;
-      status_q      <= '0;
-      response_q    <= '0;
       seg_len_q     <= '0;
       resp_len_q    <= '0;
       word1_q       <= '0;
@@ -200,20 +257,12 @@ module mo_rx_check
       count_zero_q  <= 1'b0;
       seg_beats_q   <= '0;
       total_beats_q <= '0;
-      sum_q         <= '0;
+      reject_tm_q   <= 1'b0;
+      len_q         <= '0;
       off_match_q   <= 1'b0;
+      len_ok_q      <= 1'b0;
     end else if (beat_fire_i && in_header) begin
       case (hdr_beat_q)
-        2'd0: begin
-          type_q      <= in_hdr.upiu_type;
-          rtt_q       <= in_hdr.upiu_type == UpiuRtt;
-          type_high_q <= in_hdr.reserved0;
-          flags_q     <= in_hdr.flags;
-          lun_q       <= in_hdr.lun;
-          tag_q       <= in_hdr.task_tag;
-          status_q    <= in_hdr.status;
-          response_q  <= in_hdr.response;
-        end
         2'd1: begin
           seg_len_q <= in_hdr.seg_len;
           resp_len_q <= LenWidth'(HeaderBytes) + in_hdr.seg_len;
@@ -224,49 +273,41 @@ module mo_rx_check
                          + BeatCountWidth'(|in_hdr.seg_len[2:0]);
         end
         2'd2: begin
-          word2_q       <= in_hdr.word2;
-          word3_q       <= in_hdr.word3;
-          count_zero_q  <= (in_hdr.word3 == '0);
+          word2_q <= in_hdr.word2;
+          word3_q <= in_hdr.word3;
+          count_zero_q <= (in_hdr.word3 == '0);
           total_beats_q <= seg_beats_q + BeatCountWidth'(HeaderBeats);
-          sum_q         <= sum;
-          off_match_q   <= (in_hdr.word2 == LenWidth'(row_q.next_offset));
+          reject_tm_q <= reject_q && (in_hdr.word2[7:0] == 8'(UpiuTmReq));
+          len_q <= check_len[XferLenWidth-1:0];
+          off_match_q <= (in_hdr.word2 == LenWidth'(row.next_offset));
+          len_ok_q      <= (check_len[LenWidth-1:XferLenWidth] == LenHighWidth'(0))
+                           && (check_len[XferLenWidth-1:0] <= row.remaining);
         end
         default: ;
       endcase
     end
   end
 
-  // The length compare gets its own stage, and the decision comes at least a cycle later.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      len_ok_q <= 1'b0;
-    end else begin
-      len_ok_q <= (sum_q <= {{(LenWidth + 1 - XferLenWidth) {1'b0}}, row_q.exp_len});
-    end
-  end
-
   // FLAG SAMPLES
+  // Flags are taken in every header cycle, so the decision reads values one
+  // cycle old, which include every update made by the previous packet's decision.
   assign flag_tag = hdr_beat0 ? in_hdr.task_tag : tag_q;
   assign flag_idx = tag_idx_t'(flag_tag);
   assign flag_in_range = (32'(flag_tag) < NumTags);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decide_q       <= 1'b0;
-      hdr_complete_q <= 1'b0;
-      hdr_last_q     <= 1'b0;
-      live_q         <= 1'b0;
-      done_q         <= 1'b0;
-      aborting_q     <= 1'b0;
-      grant_full_q   <= 1'b0;
+      fresh_q      <= 1'b0;
+      live_q       <= 1'b0;
+      done_q       <= 1'b0;
+      blocked_q    <= 1'b0;
+      grant_full_q <= 1'b0;
     end else begin
-      decide_q <= trigger_fire;
-      if (trigger_fire) begin
-        hdr_complete_q <= (hdr_beat_q == LastHdrBeat);
-        hdr_last_q <= beat_i.last;
+      fresh_q <= beat_valid_i && hdr_beat0 && !beat_fire_i;
+      if (in_header) begin
         live_q <= flag_in_range && live_i[flag_idx];
         done_q <= answered_i[flag_idx] || claimed_i[flag_idx];
-        aborting_q <= aborting_i[flag_idx];
+        blocked_q <= rtt_block_i[flag_idx];
         grant_full_q   <= (4'(grant_count_i[flag_idx]) >= 4'(grant_limit_i))
                           || (grant_count_i[flag_idx] == GrantCountWidth'(Cfg.GrantsPerTag));
       end
@@ -274,50 +315,49 @@ module mo_rx_check
   end
 
   // DECISION
-  assign is_din = (type_q == UpiuDataIn);
-  assign is_rtt = (type_q == UpiuRtt);
-  assign is_resp = (type_q == UpiuResponse);
-  assign is_query = (type_q == UpiuQueryResp);
-  assign is_nop = (type_q == UpiuNopIn);
-  assign is_reject = (type_q == UpiuReject);
-  assign is_tm = (type_q == UpiuTmResp);
-  assign known = (type_high_q == '0)
-              && (is_din || is_rtt || is_resp || is_query || is_nop || is_reject || is_tm);
-  assign reject_tm = is_reject && (word2_q[7:0] == 8'(UpiuTmReq));
-  assign hands_over = is_resp || is_query || is_reject;
+  assign hdr_complete = (hdr_beat_q == LastHdrBeat);
+  assign hdr_last = beat_i.last;
+  assign hands_over = resp_q || query_q || reject_q;
 
-  assign kind_match = (is_resp && row_q.kind == DescScsi)
-                   || (is_query && row_q.kind == DescQuery)
-                   || (is_nop && row_q.kind == DescNop)
-                   || (is_reject && row_q.kind != DescBad);
+  assign kind_match = (resp_q && row_q.kind == DescScsi)
+                   || (query_q && row_q.kind == DescQuery)
+                   || (nop_q && row_q.kind == DescNop)
+                   || (reject_q && row_q.kind != DescBad);
 
   // Beat 3 is last exactly when there is no data segment.
-  assign framing_bad = (hdr_last_q != seg_zero_q) || (hands_over && seg_big_q);
+  assign framing_bad = (hdr_last != seg_zero_q) || (hands_over && seg_big_q);
 
   always_comb begin
     route      = RouteDrop;
-    check_len  = 1'b0;
+    check_body = 1'b0;
     answer     = 1'b0;
     pass_grant = 1'b0;
     write_back = 1'b0;
     late       = 1'b0;
+    tm_event   = 1'b0;
     err_code   = ErrNone;
     err_on_tag = 1'b0;
 
-    if (!hdr_complete_q) begin
+    // Task management answers name a slot, not a command, so no check ties them to a tag.
+    if (!hdr_complete) begin
       err_code   = ErrRxMalformed;
-      err_on_tag = live_q;
-    end else if (!known) begin
+      err_on_tag = live_q && !tm_q;
+    end else if (!known_q) begin
       err_code = ErrRxUnknownType;
-    end else if (is_tm || reject_tm) begin
-      err_code = ErrRxUnexpected;
-    end else if (!live_q || done_q) begin
+    end else if (tm_q || reject_tm_q) begin
+      if (framing_bad) begin
+        err_code = ErrRxMalformed;
+      end else begin
+        check_body = 1'b1;
+        tm_event   = 1'b1;
+      end
+    end else if (!live_q || done_q || stale_q) begin
       late = 1'b1;
     end else if (framing_bad) begin
       err_code   = ErrRxMalformed;
       err_on_tag = 1'b1;
-    end else if (is_din) begin
-      check_len  = 1'b1;
+    end else if (din_q) begin
+      check_body = 1'b1;
       err_on_tag = 1'b1;
       if (row_q.dir != DirRead) begin
         err_code = ErrRxDir;
@@ -332,8 +372,8 @@ module mo_rx_check
         route      = RouteData;
         write_back = 1'b1;
       end
-    end else if (is_rtt) begin
-      check_len  = 1'b1;
+    end else if (rtt_q) begin
+      check_body = 1'b1;
       err_on_tag = 1'b1;
       if (row_q.dir != DirWrite) begin
         err_code = ErrRxDir;
@@ -345,7 +385,7 @@ module mo_rx_check
         err_code = ErrRxLength;
       end else if (grant_full_q) begin
         err_code = ErrRxGrantLimit;
-      end else if (aborting_q) begin
+      end else if (blocked_q) begin
         err_code = ErrRxRttAborting;
       end else begin
         err_on_tag = 1'b0;
@@ -353,13 +393,13 @@ module mo_rx_check
         write_back = 1'b1;
       end
     end else if (!kind_match) begin
-      check_len  = 1'b1;
+      check_body = 1'b1;
       err_code   = ErrRxAnswerKind;
       err_on_tag = 1'b1;
     end else begin
-      route     = is_nop ? RouteDrop : RouteRespBuf;
-      check_len = 1'b1;
-      answer    = 1'b1;
+      route      = nop_q ? RouteDrop : RouteRespBuf;
+      check_body = 1'b1;
+      answer     = 1'b1;
     end
   end
 
@@ -367,7 +407,7 @@ module mo_rx_check
   always_comb begin
     cmd_o                      = '0;
     cmd_o.route                = route;
-    cmd_o.check_len            = check_len;
+    cmd_o.check_len            = check_body;
     cmd_o.total_beats          = total_beats_q;
     cmd_o.tail_keep            = (seg_len_q[2:0] == '0) ? FullKeep : ~(FullKeep << seg_len_q[2:0]);
     cmd_o.din_hdr.tag          = tag_q;
@@ -381,6 +421,11 @@ module mo_rx_check
     cmd_o.tag                  = tag_q;
     cmd_o.type_byte            = {type_high_q, type_q};
     cmd_o.late                 = late;
+    cmd_o.tm                   = tm_event;
+    cmd_o.tm_rec.slot          = tag_q[SlotWidth-1:0];
+    cmd_o.tm_rec.seq           = tag_q[TagWidth-1:SlotWidth];
+    cmd_o.tm_rec.rejected      = reject_q;
+    cmd_o.tm_rec.service_resp  = reject_q ? 8'h00 : word2_q[7:0];
     cmd_o.err_code             = err_code;
     cmd_o.err_on_tag           = err_on_tag;
     if (route == RouteRespBuf) begin
@@ -394,10 +439,10 @@ module mo_rx_check
     end
   end
 
-  assign cmd_valid_o = decide_q;
-  assign grant_valid_o = decide_q && pass_grant;
+  assign cmd_valid_o = trigger_fire;
+  assign grant_valid_o = trigger_fire && pass_grant;
   assign grant_o = '{tag: tag_q, lun: lun_q, offset: word2_q, count: word3_q};
-  assign claim_valid_o = decide_q && answer && !first_bad;
+  assign claim_valid_o = trigger_fire && answer;
 
   // BODY LENGTH
   // A data segment that ends early or runs long releases the answer claim as soon
@@ -428,37 +473,100 @@ module mo_rx_check
 
       if (body_fire && beat_i.last) begin
         pkt_claim_q <= 1'b0;
-      end else if (claim_valid_o && !hdr_last_q) begin
+      end else if (claim_valid_o && !beat_i.last) begin
         pkt_claim_q <= 1'b1;
       end
     end
   end
 
   // RECEIVE TABLE
+  assign alloc_len = (alloc_i.exp_len > LenWidth'(MaxXferLen)) ? MaxXferLen
+                                                                 : alloc_i.exp_len[XferLenWidth-1:0];
   assign alloc_row = '{
           kind: alloc_i.kind,
           dir: alloc_i.dir,
-          exp_len:
-          (
-          alloc_i.exp_len > LenWidth'(MaxXferLen)
-          ) ?
-          MaxXferLen
-          :
-          XferLenWidth
-          '(
-          alloc_i.exp_len
-          ),
+          remaining: alloc_len,
           next_offset: '0
       };
 
-  // Write-backs take the port first, and allocation waits for the next cycle.
-  assign wr_req = wb_valid_q || alloc_valid_i;
-  assign wr_idx = wb_valid_q ? wb_idx_q : tag_idx_t'(alloc_i.tag);
-  assign wr_row = wb_valid_q ? wb_row_q : alloc_row;
-  assign alloc_ready_o = alloc_ready_q;
+  // WRITE-BACK
+  // The new offset and remaining count are added in two halves on consecutive
+  // cycles, because a 26-bit add does not fit one cycle beside its select. The
+  // operands stay put until the next packet's beat 2, at least three cycles on.
+  assign wb_now = trigger_fire && write_back;
 
-  assign rd_req = beat_fire_i && hdr_beat0 && (32'(in_hdr.task_tag) < NumTags);
-  assign rd_idx = tag_idx_t'(in_hdr.task_tag);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= wb_now;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_now) begin
+      wb_idx_q <= tag_idx_t'(tag_q);
+      wb_next_low_q <= (LowWidth + 1)'(row_q.next_offset[LowWidth-1:0])
+                     + (LowWidth + 1)'(len_q[LowWidth-1:0]);
+      wb_rem_low_q  <= (LowWidth + 1)'(row_q.remaining[LowWidth-1:0])
+                     - (LowWidth + 1)'(len_q[LowWidth-1:0]);
+    end
+  end
+
+  assign rem_high = row_q.remaining[XferLenWidth-1:LowWidth] - len_q[XferLenWidth-1:LowWidth]
+                    - HighWidth'(wb_rem_low_q[LowWidth]);
+  assign next_high = row_q.next_offset[XferLenWidth-1:LowWidth] + len_q[XferLenWidth-1:LowWidth]
+                     + HighWidth'(wb_next_low_q[LowWidth]);
+  assign wb_row = '{
+          kind: row_q.kind,
+          dir: row_q.dir,
+          remaining: {rem_high, wb_rem_low_q[LowWidth-1:0]},
+          next_offset: {next_high, wb_next_low_q[LowWidth-1:0]}
+      };
+
+  // TABLE WRITE PORT
+  // The table is written from one register. An allocation that meets a
+  // write-back waits a cycle in a hold register, and allocation is refused while
+  // it waits. Write-backs are at least four cycles apart, so one entry is enough.
+  assign alloc_ready_o = !hold_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q   <= 1'b0;
+      hold_valid_q <= 1'b0;
+      load_q       <= 1'b0;
+    end else begin
+      wr_valid_q   <= wb_valid_q || alloc_valid_i || hold_valid_q;
+      hold_valid_q <= wb_valid_q && alloc_valid_i;
+      load_q       <= rd_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      hold_idx_q <= tag_idx_t'(alloc_i.tag);
+      hold_row_q <= alloc_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_q) begin
+      wr_idx_q <= wb_idx_q;
+      wr_row_q <= wb_row;
+    end else if (hold_valid_q) begin
+      wr_idx_q <= hold_idx_q;
+      wr_row_q <= hold_row_q;
+    end else if (alloc_valid_i) begin
+      wr_idx_q <= tag_idx_t'(alloc_i.tag);
+      wr_row_q <= alloc_row;
+    end
+  end
+
+  // The read is offered while a first beat waits at the tap, and the row is the
+  // one read in the cycle that beat is taken.
+  assign rd_req  = beat_valid_i && hdr_beat0 && (32'(in_hdr.task_tag) < NumTags);
+  assign rd_idx  = tag_idx_t'(in_hdr.task_tag);
+  assign rd_fire = rd_req && beat_fire_i;
 
   mo_ram_2p #(
       .Width($bits(rx_row_t)),
@@ -468,47 +576,45 @@ module mo_rx_check
       .rd_req_i (rd_req),
       .rd_addr_i(rd_idx),
       .rd_data_o(ram_row),
-      .wr_req_i (wr_req),
-      .wr_addr_i(wr_idx),
-      .wr_data_i(wr_row)
+      .wr_req_i (wr_valid_q),
+      .wr_addr_i(wr_idx_q),
+      .wr_data_i(wr_row_q)
   );
+
+  // FORWARDING
+  // A write in the read cycle or later is kept beside the registered read data
+  // and wins over it, so two packets of one tag a header apart see each other.
+  assign wr_hit_rd = wr_valid_q && (wr_idx_q == rd_idx);
+  assign wr_hit_tag = wr_valid_q && (wr_idx_q == tag_idx_t'(tag_q));
+  assign row = fwd_valid_q ? fwd_row_q : ram_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_valid_q    <= 1'b0;
-      alloc_ready_q <= 1'b0;
-      load_q        <= 1'b0;
-    end else begin
-      wb_valid_q    <= decide_q && write_back;
-      alloc_ready_q <= !(decide_q && write_back);
-      load_q        <= rd_req;
+      fwd_valid_q <= 1'b0;
+      stale_q     <= 1'b0;
+    end else if (rd_fire) begin
+      fwd_valid_q <= wr_hit_rd;
+      stale_q     <= 1'b0;
+    end else if (beat_fire_i && hdr_beat0) begin
+      fwd_valid_q <= 1'b0;
+      stale_q     <= 1'b0;
+    end else if (wr_hit_tag) begin
+      fwd_valid_q <= 1'b1;
+      if (in_header && (hdr_beat_q == LastHdrBeat || (hdr_beat_q == 2'd2 && beat_fire_i))) begin
+        stale_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (decide_q && write_back) begin
-      wb_idx_q <= tag_idx_t'(tag_q);
-      wb_row_q <= '{
-          kind: row_q.kind,
-          dir: row_q.dir,
-          exp_len: row_q.exp_len,
-          next_offset: sum_q[XferLenWidth-1:0]
-      };
+    if (load_q) begin
+      ram_q <= ram_row;
     end
-  end
-
-  // Every table write reaches the row under check, including one made in the read cycle.
-  assign patch = wr_req && (wr_idx == tag_idx_t'(tag_q));
-
-  always_ff @(posedge clk_i) begin
-    if (rd_req) begin
-      bypass_q     <= wr_req && (wr_idx == rd_idx);
-      bypass_row_q <= wr_row;
+    if (beat_fire_i && in_header && hdr_beat_q == 2'd2) begin
+      row_q <= row;
     end
-    if (patch) begin
-      row_q <= wr_row;
-    end else if (load_q) begin
-      row_q <= bypass_q ? bypass_row_q : ram_row;
+    if (rd_fire ? wr_hit_rd : wr_hit_tag) begin
+      fwd_row_q <= wr_row_q;
     end
   end
 
@@ -516,22 +622,26 @@ module mo_rx_check
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); port_shared_a :
-  assert property (!(wb_valid_q && alloc_valid_i));
+  default disable iff (!rst_ni); hold_free_a :
+  assert property (hold_valid_q |-> !wb_valid_q && !alloc_valid_i);
+  wb_operands_a :
+  assert property (wb_valid_q |-> $stable(row_q) && $stable(len_q));
   alloc_ready_a :
   assert property (alloc_valid_i |-> alloc_ready_o);
   trigger_space_a :
   assert property (trigger_fire |-> trigger_space);
   offset_fresh_a :
-  assert property (beat_fire_i && in_header && hdr_beat_q == 2'd2 |-> !(wb_valid_q && patch));
-  decide_gap_a :
-  assert property (decide_q |-> !$past(decide_q) || $past(hdr_beat0));
+  assert property (wb_now |-> !wr_hit_tag);
+  one_beat_flags_a :
+  assert property (trigger_fire && hdr_beat0 |-> fresh_q);
   unclaim_pending_a :
   assert property (unclaim_valid_o |-> !claim_valid_o);
   grant_once_a :
   assert property (grant_valid_o |-> cmd_valid_o);
   write_back_range_a :
-  assert property (wb_valid_q |-> wb_row_q.next_offset <= wb_row_q.exp_len);
+  assert property (wb_now |-> 32'(len_q) <= 32'(row_q.remaining));
+  tm_unchecked_a :
+  assert property (trigger_fire && tm_event |-> !late && !write_back && route == RouteDrop);
 `endif
 
 endmodule

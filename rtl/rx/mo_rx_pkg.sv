@@ -14,11 +14,12 @@ package mo_rx_pkg;
 
   // RECEIVE TABLE ROW
   // A tag is either read or written, so one offset serves as the expected Data In
-  // offset and as the next grant offset.
+  // offset and as the next grant offset. The bytes still allowed are kept beside
+  // it, so the length check is a compare with no add in front.
   typedef struct packed {
     desc_kind_e              kind;
     dir_e                    dir;
-    logic [XferLenWidth-1:0] exp_len;
+    logic [XferLenWidth-1:0] remaining;
     logic [XferLenWidth-1:0] next_offset;
   } rx_row_t;
 
@@ -46,6 +47,8 @@ package mo_rx_pkg;
     tag_t                      tag;
     logic [7:0]                type_byte;    // header byte 0, for the error log
     logic                      late;         // dropped as late traffic
+    logic                      tm;           // task management event after a well formed last beat
+    tm_resp_t                  tm_rec;
     err_code_e                 err_code;     // check failure, logged at the packet end
     logic                      err_on_tag;
   } rx_cmd_t;

@@ -1,4 +1,4 @@
-// Receive routing of buffered beats to the DMA, with padding and answer release.
+// Receive routing of buffered beats to the DMA, with answer and task management release.
 module mo_rx_route
   import mo_pkg::*;
   import mo_rx_pkg::*;
@@ -26,11 +26,13 @@ module mo_rx_route
     input  logic       out_last_taken_i,
 
     // Answers and errors
-    output logic    answer_valid_o,
-    output answer_t answer_o,
-    output logic    late_o,
-    output logic    err_valid_o,
-    output err_ev_t err_o
+    output logic     answer_valid_o,
+    output answer_t  answer_o,
+    output logic     tm_resp_valid_o,
+    output tm_resp_t tm_resp_o,
+    output logic     late_o,
+    output logic     err_valid_o,
+    output err_ev_t  err_o
 );
 
   localparam logic [2:0] PayloadBeat = 3'(HeaderBeats);
@@ -61,6 +63,7 @@ module mo_rx_route
   logic                         start_pad;
   logic                         done;
   logic                         malformed;
+  logic                         cut_data;
   logic                         push_last;
 
   // ANSWER RELEASE
@@ -96,8 +99,10 @@ module mo_rx_route
            && !(ending_answer && ans_hold_q);
   assign pad_go = pad_q && out_ready_i;
 
-  // A hand-over cut short is finished with zero beats, so the DMA sees its full length.
-  assign start_pad = go && early && (cmd_i.route != RouteDrop);
+  // An answer cut short is finished with zero beats, so the response buffer gets
+  // its full length. A Data In cut short ends its hand-over at the beat it ended on.
+  assign start_pad = go && early && (cmd_i.route == RouteRespBuf);
+  assign cut_data = beat_i.last && (cmd_i.route == RouteData);
   assign done = (go && beat_i.last && !start_pad) || (pad_go && rem_last_q);
   assign malformed = pad_q || (cmd_i.check_len && (early || zero_cur));
 
@@ -109,8 +114,8 @@ module mo_rx_route
   assign hdr_o = cmd_i.din_hdr;
   assign out_valid_o = (go && route) || pad_go;
   assign out_o.data = pad_q ? '0 : beat_i.data;
-  assign out_o.last = pad_q ? rem_last_q : last_cur;
-  assign out_o.keep = out_o.last ? cmd_i.tail_keep : FullKeep;
+  assign out_o.last = pad_q ? rem_last_q : (last_cur || cut_data);
+  assign out_o.keep = (pad_q ? rem_last_q : last_cur) ? cmd_i.tail_keep : FullKeep;
   assign push_last = out_valid_o && out_ready_i && out_o.last;
 
   // BEAT COUNT
@@ -187,15 +192,20 @@ module mo_rx_route
   assign answer_valid_o = fire;
   assign answer_o = ans_q;
 
+  // TASK MANAGEMENT
+  assign tm_resp_valid_o = done && cmd_i.tm && !malformed;
+  assign tm_resp_o = cmd_i.tm_rec;
+
   // ERRORS
   // Every packet reports at its own end, so the error log follows packet order.
   // Framing is checked ahead of the header checks, so a body that ends early or
-  // runs long replaces the code they decided.
+  // runs long replaces the code they decided. A task management answer names a
+  // slot, so its framing error goes to the log alone.
   assign late_o = done && cmd_i.late;
   assign err_valid_o = done && (malformed || cmd_i.err_code != ErrNone);
   assign err_o = '{
           code: malformed ? ErrRxMalformed : cmd_i.err_code,
-          tag_valid: malformed || cmd_i.err_on_tag,
+          tag_valid: malformed ? !cmd_i.tm : cmd_i.err_on_tag,
           tag: cmd_i.tag,
           info: 16'(cmd_i.type_byte)
       };
@@ -205,16 +215,21 @@ module mo_rx_route
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); pad_routed_a :
-  assert property (pad_q |-> cmd_valid_i && cmd_i.route != RouteDrop);
+  assert property (pad_q |-> cmd_valid_i && cmd_i.route == RouteRespBuf);
   pad_payload_a :
   assert property (start_pad |-> route);
+  cut_payload_a :
+  assert property (go && cut_data && !last_cur |-> route && early);
   next_step_a :
   assert property (beats_plus_two_q == beats_plus_one_q + 1'b1);
   header_error_unchecked_a :
   assert property (done && cmd_i.check_len |-> !cmd_i.late
-                   && !(cmd_i.err_code inside {ErrRxMalformed, ErrRxUnknownType, ErrRxUnexpected}));
+                   && !(cmd_i.err_code inside {ErrRxMalformed, ErrRxUnknownType}));
   framing_first_a :
-  assert property (err_valid_o && malformed |-> err_o.code == ErrRxMalformed && err_o.tag_valid);
+  assert property (err_valid_o && malformed |-> err_o.code == ErrRxMalformed
+                   && err_o.tag_valid == !cmd_i.tm);
+  tm_quiet_a :
+  assert property (done && cmd_i.tm |-> !cmd_i.late && !cmd_i.answer && cmd_i.route == RouteDrop);
   checked_length_a :
   assert property (go && first && cmd_i.check_len |-> cmd_i.total_beats >= 4);
   load_free_a :
