@@ -3,6 +3,7 @@ class tb_axil_drv;
   tb_rng rng;
   int unsigned max_delay;
   int unsigned timeout = 20000;
+  realtime write_accepted;                   // rising edge that took the last address or data of a write
   local semaphore write_lock;
   local semaphore read_lock;
 
@@ -41,6 +42,9 @@ class tb_axil_drv;
       vif.axil_req.b_ready = aw_done && w_done && cycle >= b_delay;
       @(posedge vif.clk);
       if (!vif.rst_n) break;
+      if (!(aw_done && w_done) && (aw_done || vif.axil_req.aw_valid && vif.axil_rsp.aw_ready)
+          && (w_done || vif.axil_req.w_valid && vif.axil_rsp.w_ready))
+        write_accepted = $realtime;
       if (vif.axil_req.aw_valid && vif.axil_rsp.aw_ready) aw_done = 1'b1;
       if (vif.axil_req.w_valid && vif.axil_rsp.w_ready) w_done = 1'b1;
       if (vif.axil_req.b_ready && vif.axil_rsp.b_valid) begin

@@ -230,41 +230,54 @@
   endtask
 
   // REJECT OF A TASK MANAGEMENT REQUEST
+  // A Reject naming the Task Management Request type ends the slot, and the
+  // command whose tag equals byte 3 is left alone.
   task reject_tm_request();
-    tb_cmd victim;
-    tb_cmd rejected;
-    tb_dev_task victim_task;
-    tb_dev_task rejected_task;
+    tb_cmd victims[$];
+    tb_dev_task victim_tasks[$];
     tb_upiu packet;
+    bit [31:0] value;
+    int unsigned polls = 0;
 
     directed_setup();
-    victim = host.test_unit_ready(0, 8'h00, 48);
-    victim.manual = 1'b1;
-    rejected = host.read10(0, 8'h01, take_lba(2), 2, 64);
-    rejected.manual = 1'b1;
-    rejected.plan = PlanReject;
-    host.submit(victim);
-    host.submit(rejected);
-    wait_task(victim, victim_task);
-    wait_task(rejected, rejected_task);
+    host.set_tm_cq(0);
+    for (int i = 0; i < 8; i++) begin
+      tb_cmd cmd = host.test_unit_ready(0, 8'h00, 48);
+      cmd.manual = 1'b1;
+      victims.push_back(cmd);
+      host.submit(cmd);
+    end
+    foreach (victims[i]) begin
+      tb_dev_task task_state;
+      wait_task(victims[i], task_state);
+      victim_tasks.push_back(task_state);
+    end
 
-    packet = tb_upiu::make(TypeReject, 8'h00, victim_task.lun, victim_task.tag);
+    // With every slot idle, a Reject of a request and a Task Management
+    // Response are late traffic.
+    packet = tb_upiu::make(TypeReject, 8'h00, 8'h00, victim_tasks[0].tag);
     packet.set_response(8'h01);
     packet.bytes[16] = TypeTmRequest;
     device.push(packet);
-    wait_delivered();
-    expect_log(8'h19, victim_task.tag, -1, 1, "a Reject of a Task Management Request");
-
-    packet = tb_upiu::make(TypeTmResponse, 8'h00, 8'h00, 8'h03);
+    packet = tb_upiu::make(TypeTmResponse, 8'h00, 8'h00, victim_tasks[1].tag);
     device.push(packet);
+    expected_late += 2;
     wait_delivered();
-    expect_log(8'h19, 3, -1, 1, "a Task Management Response");
-    repeat (300) @(negedge vif.clk);
-    tb_log::check(!victim.completed, "a Reject of a Task Management Request completed a command with the same tag");
 
-    // A plain Reject completes its command with response 0x80.
-    device.push(device.make_answer(rejected_task));
-    device.push(device.make_answer(victim_task));
+    // A rejected Logical Unit Reset ends with outcome 3.
+    device.tm_policy[0] = TmAnswerReject;
+    void'(model.expect_tm(0, TmFunctionLuReset));
+    host.ring_slot(0, TmFunctionLuReset, 8'h00);
+    do begin
+      regs.read(tb_host::slot_reg(0, SlotStatus), value);
+      polls++;
+    end while (value[0] && polls < 2000);
+    tb_log::check(value[3:0] == 4'b0110, $sformatf("TM_STATUS of slot 0 reads 0x%08x after a Reject, expected outcome 3", value));
+    tb_log::check(device.tm_count(0) == 1 && device.last_tm(0).rejected(), "the request was not rejected by the device");
+    repeat (300) @(negedge vif.clk);
+    foreach (victims[i]) tb_log::check(!victims[i].completed, $sformatf("a Reject of a request completed %s", victims[i].describe()));
+
+    foreach (victim_tasks[i]) device.push(device.make_answer(victim_tasks[i]));
     finish(100000);
     expect_log_empty("Task Management traffic");
   endtask

@@ -1,3 +1,22 @@
+// TASK MANAGEMENT CODES
+localparam bit [7:0] TmFunctionAbortTask = 8'h01;
+localparam bit [7:0] TmFunctionClearTaskSet = 8'h04;
+localparam bit [7:0] TmFunctionLuReset = 8'h08;
+localparam bit [7:0] TmFunctionTargetReset = 8'h10;
+localparam bit [7:0] TmFunctionQueryTask = 8'h80;
+localparam bit [7:0] TmServiceComplete = 8'h00;
+localparam bit [7:0] TmServiceFailed = 8'h05;
+localparam bit [7:0] TmServiceSucceeded = 8'h08;
+
+typedef enum int {
+  TmAnswerComplete,                          // FUNCTION COMPLETE
+  TmAnswerSucceeded,                         // FUNCTION SUCCEEDED
+  TmAnswerFailed,                            // FUNCTION FAILED
+  TmAnswerReject,
+  TmAnswerNever,
+  TmAnswerManual                             // the test answers through answer_tm()
+} tm_policy_e;
+
 class tb_dev_task;
   tb_cmd cmd;
   bit [7:0] tag;
@@ -12,4 +31,33 @@ class tb_dev_task;
   tb_upiu answer;
   bit answer_queued;
   longint unsigned ready_cycle;
+  bit held;                                  // sends nothing until released
+  bit aborted;
+endclass
+
+class tb_dev_tm;
+  tb_upiu request;
+  int slot;
+  int seq;
+  bit [7:0] function_code;
+  bit [7:0] lun;
+  bit [7:0] target_tag;
+  tb_cmd target;                             // task the device held under the target tag
+  longint unsigned arrival;
+  tm_policy_e policy;
+  longint unsigned due;                      // cycle of an automatic answer
+  tb_upiu answer;
+  bit delivered;
+  longint unsigned delivered_cycle;
+  bit consumed;                              // matched to a completion entry
+  tb_cmd aborted[$];
+
+  function bit rejected();
+    return answer != null && answer.kind() == TypeReject;
+  endfunction
+
+  function string describe();
+    return $sformatf("TM request slot %0d seq %0d function 0x%02x LUN 0x%02x target tag %0d", slot, seq, function_code,
+                     lun, target_tag);
+  endfunction
 endclass

@@ -1,3 +1,5 @@
+typedef class tb_model;
+
 class tb_device;
   // SETTINGS
   int unsigned block_bytes = 4096;
@@ -9,6 +11,11 @@ class tb_device;
   int unsigned first_delay_min = 20;
   int unsigned first_delay_max = 200;
   int unsigned packet_gap_max = 20;
+  bit silent;                                // takes commands and never answers them
+  tm_policy_e tm_policy[8];                  // per slot, used when tm_plans is empty
+  tm_policy_e tm_plans[$];                   // one per request, oldest first
+  int unsigned tm_delay = 10;                // cycles before an automatic answer
+  bit held_luns[int];                        // tasks of these LUNs send nothing
 
   tb_upiu out_q[$];
   tb_dev_task live[int];
@@ -20,6 +27,12 @@ class tb_device;
   local bit [7:0] storage[longint unsigned];
   tb_rng rng;
   longint unsigned now;
+  tb_model model;
+
+  // TASK MANAGEMENT
+  tb_dev_tm tm_requests[$];                  // in arrival order
+  local tb_dev_tm tm_waiting[$];             // automatic answers not yet pushed
+  local int tm_last_seq[8];
 
   // STATISTICS
   int unsigned commands_seen;
@@ -28,10 +41,13 @@ class tb_device;
   int unsigned data_in_packets;
   int unsigned rtt_packets;
   int unsigned data_out_after_answer;
+  int unsigned tasks_aborted;
 
   function new(tb_rng rng);
     this.rng = rng;
     grant_sizes = '{24576, 32768, 8192};
+    foreach (tm_policy[s]) tm_policy[s] = TmAnswerComplete;
+    foreach (tm_last_seq[s]) tm_last_seq[s] = -1;
   endfunction
 
   function void reset();
@@ -39,6 +55,8 @@ class tb_device;
     live.delete();
     answered.delete();
     nop_waiting.delete();
+    tm_waiting.delete();
+    foreach (tm_last_seq[s]) tm_last_seq[s] = -1;
     pushed = 0;
     delivered = 0;
   endfunction
@@ -56,6 +74,32 @@ class tb_device;
   function tb_dev_task find(tb_cmd cmd);
     foreach (live[tag]) if (live[tag].cmd == cmd) return live[tag];
     return null;
+  endfunction
+
+  // HOLDING TASKS
+  function void hold(tb_cmd cmd);
+    tb_dev_task task_state = find(cmd);
+    if (task_state != null) task_state.held = 1'b1;
+  endfunction
+
+  function void release_task(tb_cmd cmd);
+    tb_dev_task task_state = find(cmd);
+    if (task_state != null) task_state.held = 1'b0;
+  endfunction
+
+  function void release_lun(bit [7:0] lun);
+    held_luns.delete(int'(lun));
+    foreach (live[tag]) if (live[tag].lun == lun) live[tag].held = 1'b0;
+  endfunction
+
+  // After the engine declares the device lost, every tag it held is free
+  // again, so the tasks are dropped without an answer.
+  function void forget_tasks();
+    foreach (live[tag]) begin
+      live[tag].aborted = 1'b1;
+      answered[tag] = live[tag];
+    end
+    live.delete();
   endfunction
 
   // STORAGE
@@ -80,6 +124,8 @@ class tb_device;
       TypeCommand: accept_command(upiu);
       TypeDataOut: accept_data_out(upiu);
       TypeNopOut: accept_nop_out(upiu);
+      TypeQueryRequest: accept_query(upiu);
+      TypeTmRequest: accept_tm_request(upiu);
       default: tb_log::error($sformatf("device: unexpected UPIU from host: %s", upiu.describe()));
     endcase
   endfunction
@@ -126,6 +172,7 @@ class tb_device;
     task_state.lun = upiu.lun();
     task_state.direction = cmd.desc.direction;
     task_state.ready_cycle = now + longint'(rng.range(first_delay_min, first_delay_max));
+    task_state.held = held_luns.exists(int'(task_state.lun));
     plan_answer(task_state);
     live[int'(task_state.tag)] = task_state;
     if (live.num() > most_live) most_live = live.num();
@@ -160,6 +207,183 @@ class tb_device;
     cmd.expected_transfer = 0;
     live[int'(task_state.tag)] = task_state;
     if (live.num() > most_live) most_live = live.num();
+  endfunction
+
+  local function void accept_query(tb_upiu upiu);
+    tb_cmd cmd;
+    tb_dev_task task_state;
+    int serial = int'(upiu.get32(HeaderBytes - 4));
+    if (!plans.exists(serial)) begin
+      tb_log::error($sformatf("device: Query Request with unknown serial %0d: %s", serial, upiu.describe()));
+      return;
+    end
+    cmd = plans[serial];
+    cmd.times_sent++;
+    commands_seen++;
+    tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
+    tb_log::check(upiu.bytes.size() == HeaderBytes && upiu.segment_length() == 0,
+                  $sformatf("device: Query Request of %0d bytes: %s", upiu.bytes.size(), upiu.describe()));
+    tb_log::check(upiu.flags() == 8'h00 && upiu.lun() == 8'h00 && upiu.zero_bytes(5, 7),
+                  $sformatf("device: Query Request header: %s", upiu.describe()));
+    tb_log::check(upiu.function_code() == cmd.desc.query_function,
+                  $sformatf("device: Query function 0x%02x, expected 0x%02x", upiu.function_code(), cmd.desc.query_function));
+    tb_log::check(upiu.word1() == cmd.desc.expected_length, $sformatf("device: Query expected length %0d", upiu.word1()));
+    for (int i = 0; i < 16; i++)
+      tb_log::check(upiu.get8(16 + i) == cmd.desc.opaque[i], $sformatf("device: Query byte %0d is 0x%02x, expected 0x%02x",
+                                                                       16 + i, upiu.get8(16 + i), cmd.desc.opaque[i]));
+    if (live.exists(int'(upiu.tag()))) begin
+      tb_log::error($sformatf("device: tag %0d reused while live by a Query", upiu.tag()));
+      return;
+    end
+    if (answered.exists(int'(upiu.tag()))) answered.delete(int'(upiu.tag()));
+    task_state = new();
+    task_state.cmd = cmd;
+    task_state.tag = upiu.tag();
+    task_state.lun = cmd.desc.lun;
+    task_state.direction = DirNone;
+    task_state.held = held_luns.exists(int'(task_state.lun));
+    task_state.ready_cycle = now + longint'(rng.range(first_delay_min, first_delay_max));
+    task_state.answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, upiu.tag());
+    task_state.answer.bytes[4] = cmd.desc.query_function;
+    task_state.answer.bytes[16] = 8'(cmd.serial);
+    cmd.expected_transfer = 0;
+    live[int'(task_state.tag)] = task_state;
+    if (live.num() > most_live) most_live = live.num();
+  endfunction
+
+  // TASK MANAGEMENT REQUESTS
+  // A request is taken at its last beat, without waiting for room on the
+  // receive stream, and a successful function is applied at once.
+  local function void accept_tm_request(tb_upiu upiu);
+    tb_dev_tm request = new();
+    bit [7:0] function_code = upiu.function_code();
+    bit targeted = function_code == TmFunctionAbortTask || function_code == TmFunctionQueryTask;
+
+    request.request = upiu;
+    request.slot = int'(upiu.tag()[2:0]);
+    request.seq = int'(upiu.tag()[7:3]);
+    request.function_code = function_code;
+    request.lun = upiu.get8(16);
+    request.target_tag = targeted ? upiu.get8(20) : 8'h00;
+    request.arrival = now;
+    if (tm_plans.size() > 0) request.policy = tm_plans.pop_front();
+    else request.policy = tm_policy[request.slot];
+    if (targeted && live.exists(int'(request.target_tag))) request.target = live[int'(request.target_tag)].cmd;
+    else if (targeted && answered.exists(int'(request.target_tag))) request.target = answered[int'(request.target_tag)].cmd;
+
+    tb_log::check(upiu.bytes.size() == HeaderBytes && upiu.segment_length() == 0,
+                  $sformatf("device: Task Management Request of %0d bytes: %s", upiu.bytes.size(), upiu.describe()));
+    tb_log::check(function_code inside {TmFunctionAbortTask, TmFunctionClearTaskSet, TmFunctionLuReset, TmFunctionTargetReset,
+                                        TmFunctionQueryTask},
+                  $sformatf("device: Task Management Request with function 0x%02x", function_code));
+    tb_log::check(upiu.lun() == request.lun, $sformatf("device: Task Management Request LUN 0x%02x, parameter 1 0x%02x",
+                                                       upiu.lun(), request.lun));
+    tb_log::check(function_code != TmFunctionTargetReset || request.lun == 8'h00,
+                  $sformatf("device: Target Reset names LUN 0x%02x", request.lun));
+    tb_log::check(upiu.flags() == 8'h00 && upiu.zero_bytes(5, 15) && upiu.zero_bytes(17, 19) && upiu.zero_bytes(21, 31)
+                  && (targeted || upiu.get8(20) == 8'h00),
+                  $sformatf("device: Task Management Request unused fields not zero: %s", upiu.describe()));
+    if (targeted && request.target != null)
+      tb_log::check(request.target.desc.lun == request.lun,
+                    $sformatf("device: %s names LUN 0x%02x, its target has LUN 0x%02x", request.describe(), request.lun,
+                              request.target.desc.lun));
+    check_sequence(request);
+
+    tm_requests.push_back(request);
+    tb_log::note($sformatf("device: %s, policy %s", request.describe(), request.policy.name()));
+    if (request.policy inside {TmAnswerNever, TmAnswerManual}) return;
+    settle_tm(request, request.policy);
+    request.due = now + longint'(tm_delay);
+    tm_waiting.push_back(request);
+  endfunction
+
+  // A slot takes its next sequence number that no unanswered request of the
+  // slot still holds.
+  local function void check_sequence(tb_dev_tm request);
+    bit held[32];
+    int expected;
+    foreach (tm_requests[i])
+      if (tm_requests[i].slot == request.slot && !tm_requests[i].delivered) held[tm_requests[i].seq] = 1'b1;
+    tb_log::check(!held[request.seq], $sformatf("device: %s reuses the sequence number of an unanswered request", request.describe()));
+    if (tm_last_seq[request.slot] >= 0) begin
+      expected = (tm_last_seq[request.slot] + 1) % 32;
+      for (int i = 0; i < 32 && held[expected]; i++) expected = (expected + 1) % 32;
+      tb_log::check(request.seq == expected, $sformatf("device: %s, expected sequence number %0d", request.describe(), expected));
+    end
+    tm_last_seq[request.slot] = request.seq;
+  endfunction
+
+  // Settles the answer of a request. A successful abort or reset stops the
+  // tasks it names at once, except those whose answer is already on its way.
+  local function void settle_tm(tb_dev_tm request, tm_policy_e kind);
+    bit [7:0] service;
+    if (kind == TmAnswerReject) begin
+      request.answer = tb_upiu::make(TypeReject, 8'h00, request.lun, request.request.tag());
+      request.answer.set_response(8'h01);
+      request.answer.bytes[16] = TypeTmRequest;
+      return;
+    end
+    service = kind == TmAnswerFailed ? TmServiceFailed : kind == TmAnswerSucceeded ? TmServiceSucceeded : TmServiceComplete;
+    if (request.function_code == TmFunctionQueryTask && kind != TmAnswerFailed)
+      service = request.target != null && find(request.target) != null && !find(request.target).answer_queued
+                ? TmServiceSucceeded : TmServiceComplete;
+    if (service != TmServiceFailed) apply_tm(request);
+    request.answer = tb_upiu::make(TypeTmResponse, 8'h00, request.lun, request.request.tag());
+    request.answer.bytes[16] = service;
+  endfunction
+
+  function void answer_tm(tb_dev_tm request, tm_policy_e kind);
+    if (request.answer != null) begin
+      tb_log::error($sformatf("device: %s answered twice", request.describe()));
+      return;
+    end
+    settle_tm(request, kind);
+    push(request.answer);
+  endfunction
+
+  // An answer that arrives after the engine gave up on the request. The
+  // device takes no action on its tasks.
+  function void answer_tm_late(tb_dev_tm request, bit [7:0] service);
+    request.answer = tb_upiu::make(TypeTmResponse, 8'h00, request.lun, request.request.tag());
+    request.answer.bytes[16] = service;
+    push(request.answer);
+  endfunction
+
+  local function void apply_tm(tb_dev_tm request);
+    int victims[$];
+    foreach (live[tag]) begin
+      tb_dev_task task_state = live[tag];
+      bit scsi = task_state.cmd.desc.kind == KindScsi;
+      if (task_state.answer_queued) continue;
+      case (request.function_code)
+        TmFunctionAbortTask: if (tag == int'(request.target_tag) && task_state.lun == request.lun) victims.push_back(tag);
+        // Queries and NOP OUTs stay, as no reset but Target Reset scopes them.
+        TmFunctionClearTaskSet, TmFunctionLuReset: if (scsi && task_state.lun == request.lun) victims.push_back(tag);
+        TmFunctionTargetReset: victims.push_back(tag);
+        default: ;
+      endcase
+    end
+    foreach (victims[i]) begin
+      tb_dev_task task_state = live[victims[i]];
+      task_state.aborted = 1'b1;
+      answered[victims[i]] = task_state;
+      live.delete(victims[i]);
+      request.aborted.push_back(task_state.cmd);
+      tasks_aborted++;
+      if (model != null) model.device_aborted(task_state.cmd);
+      tb_log::note($sformatf("device: tag %0d aborted by %s, %s", victims[i], request.describe(), task_state.cmd.describe()));
+    end
+  endfunction
+
+  function tb_dev_tm last_tm(int slot);
+    for (int i = tm_requests.size() - 1; i >= 0; i--) if (tm_requests[i].slot == slot) return tm_requests[i];
+    return null;
+  endfunction
+
+  function int unsigned tm_count(int slot);
+    int unsigned count = 0;
+    foreach (tm_requests[i]) if (slot < 0 || tm_requests[i].slot == slot) count++;
+    return count;
   endfunction
 
   // Decides how much data moves and builds the answer, following the
@@ -323,6 +547,10 @@ class tb_device;
   function void tick(longint unsigned cycle);
     int candidates[$];
     now = cycle;
+    while (tm_waiting.size() > 0 && tm_waiting[0].due <= now) begin
+      tb_dev_tm request = tm_waiting.pop_front();
+      push(request.answer);
+    end
     if (out_q.size() >= 2) return;
     foreach (live[tag]) if (can_send(live[tag])) candidates.push_back(tag);
     if (candidates.size() == 0) return;
@@ -330,7 +558,7 @@ class tb_device;
   endfunction
 
   local function bit can_send(tb_dev_task task_state);
-    if (task_state.cmd.manual) return 1'b0;
+    if (task_state.cmd.manual || task_state.held || silent) return 1'b0;
     if (task_state.answer_queued || task_state.ready_cycle > now) return 1'b0;
     if (task_state.direction == DirWrite && task_state.received < task_state.transfer)
       return task_state.granted < task_state.transfer && task_state.grant_end.size() < grant_limit;
@@ -403,6 +631,15 @@ class tb_device;
   function void packet_sent(tb_upiu upiu);
     int tag = int'(upiu.tag());
     delivered++;
+    if (upiu.kind() == TypeTmResponse || (upiu.kind() == TypeReject && upiu.get8(16) == TypeTmRequest)) begin
+      foreach (tm_requests[i]) begin
+        if (tm_requests[i].answer == upiu) begin
+          tm_requests[i].delivered = 1'b1;
+          tm_requests[i].delivered_cycle = now;
+        end
+      end
+      return;
+    end
     if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject || upiu.kind() == TypeNopIn)
         && live.exists(tag) && live[tag].answer == upiu) begin
       answered[tag] = live[tag];

@@ -1,3 +1,17 @@
+// TASK MANAGEMENT AND TIMER REGISTERS
+localparam bit [15:0] RegIntCause = 16'h0028;
+localparam bit [15:0] RegIntMask = 16'h002C;
+localparam bit [15:0] RegTick = 16'h0040;
+localparam bit [15:0] RegCmdTimeout = 16'h0044;
+localparam bit [15:0] RegTmTimeout = 16'h0048;
+localparam bit [15:0] SlotRegs = 16'h0100;
+localparam bit [15:0] SlotStride = 16'h0010;
+localparam bit [15:0] SlotReq = 16'h00;
+localparam bit [15:0] SlotCmdId = 16'h04;
+localparam bit [15:0] SlotDoorbell = 16'h08;
+localparam bit [15:0] SlotStatus = 16'h0C;
+localparam int EscalationSlot = 7;
+
 class tb_host;
   virtual tb_ctl_if vif;
   tb_axil_drv regs;
@@ -33,6 +47,8 @@ class tb_host;
   int unsigned poll_max = 40;
   int unsigned submitted;
   int unsigned next_serial = 1;
+  int tm_cq;                                 // TM_CQ as last written
+  realtime slot_rung_at[8];                  // doorbell write accepted
 
   function new(virtual tb_ctl_if vif, tb_axil_drv regs, tb_mem mem, tb_device device, tb_model model, tb_rng rng);
     this.vif = vif;
@@ -49,6 +65,10 @@ class tb_host;
 
   static function bit [15:0] cq_reg(int cq, bit [15:0] offset);
     return CqRegs + 16'(cq) * QueueStride + offset;
+  endfunction
+
+  static function bit [15:0] slot_reg(int slot, bit [15:0] offset);
+    return SlotRegs + 16'(slot) * SlotStride + offset;
   endfunction
 
   // Forgets every queue and command after a reset of the engine.
@@ -184,6 +204,13 @@ class tb_host;
     return new_command(sq, OpVerify10, lun, lba, blocks, DirNone, 0, response_length);
   endfunction
 
+  function tb_cmd query(int sq, bit [7:0] lun, bit [7:0] query_function, int unsigned response_length = 0);
+    tb_cmd cmd = new_command(sq, 8'h00, lun, 0, 0, DirNone, 0, response_length);
+    cmd.desc.kind = 2'd1;
+    cmd.desc.query_function = query_function;
+    return cmd;
+  endfunction
+
   function tb_cmd nop_out(int sq, bit [7:0] lun, int unsigned response_length = 0);
     tb_cmd cmd = new_command(sq, 8'h00, lun, 0, 0, DirNone, 0, response_length);
     cmd.desc.kind = 2'd2;
@@ -249,6 +276,27 @@ class tb_host;
     regs.write(sq_reg(sq, QDoorbell), sq_tail[sq]);
   endtask
 
+  // TASK MANAGEMENT SLOTS
+  task ring_slot(int slot, bit [7:0] function_code, bit [7:0] lun, int sq = 0, bit [15:0] command_id = 16'h0);
+    regs.write(slot_reg(slot, SlotReq), {11'd0, 5'(sq), lun, function_code});
+    regs.write(slot_reg(slot, SlotCmdId), {16'd0, command_id});
+    regs.write(slot_reg(slot, SlotDoorbell), 32'h1);
+    slot_rung_at[slot] = regs.write_accepted;
+    tb_log::note($sformatf("host: slot %0d rung, function 0x%02x LUN 0x%02x SQ %0d id 0x%04x", slot, function_code, lun, sq,
+                           command_id));
+  endtask
+
+  // The LUN field is left different from the target's, because the request
+  // must carry the target's own LUN.
+  task ring_slot_for(int slot, bit [7:0] function_code, tb_cmd target);
+    ring_slot(slot, function_code, target.desc.lun ^ 8'h15, target.sq, target.desc.command_id);
+  endtask
+
+  task set_tm_cq(int cq);
+    regs.write(RegTmCq, cq);
+    tm_cq = cq;
+  endtask
+
   // COMPLETION
   function int unsigned consume(int cq);
     int unsigned taken = 0;
@@ -259,7 +307,9 @@ class tb_host;
       for (int i = 0; i < 16; i++) bytes[i] = mem.read8(address + 64'(i));
       entry.decode(bytes);
       if (entry.phase != cq_phase[cq]) break;
-      if (entry.sq < MaxQueues && sq_on[entry.sq]) begin
+      if (entry.kind == 3'd1) begin
+        model.check_tm_entry(cq, int'(cq_head[cq]), entry, tm_cq);
+      end else if (entry.sq < MaxQueues && sq_on[entry.sq]) begin
         int sq = int'(entry.sq);
         tb_cmd cmd = model.live.exists(int'(entry.command_id)) ? model.live[int'(entry.command_id)] : null;
         if (model.check_entry(cq, int'(cq_head[cq]), entry, sq_posted[sq], sq_size[sq], sq_cq[sq]) && cmd != null)

@@ -1,8 +1,34 @@
+// ENGINE RESPONSE VALUES OF TASK MANAGEMENT
+localparam bit [7:0] ResponseAborted = 8'h81;
+localparam bit [7:0] ResponseDeviceLost = 8'h82;
+localparam bit [7:0] ResponseNotFound = 8'h84;
+localparam bit [7:0] ResponseTimedOut = 8'h85;
+localparam bit [7:0] ResponseInvalid = 8'h86;
+
+class tb_tm_expect;
+  int slot;
+  bit [7:0] function_code;
+  int sq;
+  bit [15:0] command_id;
+  int response = -1;                         // negative: the device's answer decides
+  bit optional;
+  bit seen;
+  bit [7:0] seen_response;
+  tb_dev_tm request;
+
+  function string describe();
+    return $sformatf("TM entry slot %0d function 0x%02x SQ %0d id 0x%04x", slot, function_code, sq, command_id);
+  endfunction
+endclass
+
 class tb_model;
   tb_mem mem;
   tb_cmd live[int];                          // by command identifier
   tb_cmd finished[$];
   int unsigned completions;
+  bit [7:0] engine_answer[int];              // by serial, commands answered by the engine itself
+  tb_tm_expect tm_expected[$];
+  int unsigned tm_entries;
 
   function new(tb_mem mem);
     this.mem = mem;
@@ -20,6 +46,24 @@ class tb_model;
     live.delete();
   endfunction
 
+  // ANSWERS FROM THE ENGINE
+  // A successful abort or reset answers a scoped tag only if the device has
+  // not answered it first, and the device model stops the tasks it aborts.
+  function void expect_engine_answer(tb_cmd cmd, bit [7:0] response);
+    engine_answer[cmd.serial] = response;
+    cmd.any_transfer = 1'b1;
+  endfunction
+
+  function void device_aborted(tb_cmd cmd);
+    expect_engine_answer(cmd, ResponseAborted);
+    // An RTT that reaches the engine after the walk is dropped with 0x18.
+    if (cmd.desc.direction == DirWrite && cmd.allowed_errors.size() == 0) cmd.allowed_errors = '{cmd.expected_error, 8'h18};
+  endfunction
+
+  function bit engine_answered(tb_cmd cmd);
+    return engine_answer.exists(cmd.serial);
+  endfunction
+
   // EXPECTED ENTRY
   function void predict(tb_cmd cmd, output bit [7:0] status, output bit [7:0] response,
                         output bit [7:0] flags, output bit [31:0] residual);
@@ -27,7 +71,9 @@ class tb_model;
     response = 8'h00;
     flags = 8'h00;
     residual = 32'h0;
-    if (cmd.not_sent) begin
+    if (engine_answer.exists(cmd.serial)) begin
+      response = engine_answer[cmd.serial];
+    end else if (cmd.not_sent) begin
       response = ResponseNotSent;
     end else if (cmd.answer == null) begin
       tb_log::error($sformatf("model: completion for %s, which the device never answered", cmd.describe()));
@@ -123,7 +169,7 @@ class tb_model;
     end
 
     response_bytes = 0;
-    if (!cmd.not_sent && !cmd.response_dropped && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
+    if (!cmd.not_sent && !cmd.response_dropped && !engine_answer.exists(cmd.serial) && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
       response_bytes = cmd.answer.bytes.size();
     for (int unsigned i = 0; i < cmd.desc.response_length; i++) begin
       longint unsigned address = cmd.desc.response_address + 64'(i);
@@ -138,8 +184,104 @@ class tb_model;
     return ok;
   endfunction
 
+  // TASK MANAGEMENT ENTRIES
+  function tb_tm_expect expect_tm(int slot, bit [7:0] function_code, int sq = 0, bit [15:0] command_id = 16'h0,
+                                  int response = -1);
+    tb_tm_expect item = new();
+    item.slot = slot;
+    item.function_code = function_code;
+    item.sq = sq;
+    item.command_id = command_id;
+    item.response = response;
+    tm_expected.push_back(item);
+    return item;
+  endfunction
+
+  function tb_tm_expect expect_tm_for(int slot, bit [7:0] function_code, tb_cmd target, int response = -1);
+    return expect_tm(slot, function_code, target.sq, target.desc.command_id, response);
+  endfunction
+
+  static function bit targeted(bit [7:0] function_code);
+    return function_code == TmFunctionAbortTask || function_code == TmFunctionQueryTask;
+  endfunction
+
+  // The response byte of a request that reached the device follows what the
+  // device sent back before the entry was written.
+  static function bit [7:0] device_result(tb_dev_tm request);
+    if (request.answer == null || !request.delivered) return ResponseTimedOut;
+    if (request.rejected()) return ResponseRejected;
+    return request.answer.get8(16);
+  endfunction
+
+  // OUTCOME and service response of TM_STATUS for an entry response
+  static function bit [31:0] slot_status(bit [7:0] response);
+    case (response)
+      ResponseNotFound: return {16'd0, 8'h00, 4'd0, 3'd2, 1'b0};
+      ResponseRejected: return {16'd0, 8'h00, 4'd0, 3'd3, 1'b0};
+      ResponseTimedOut: return {16'd0, 8'h00, 4'd0, 3'd4, 1'b0};
+      ResponseDeviceLost: return {16'd0, 8'h00, 4'd0, 3'd5, 1'b0};
+      ResponseInvalid: return {16'd0, 8'h00, 4'd0, 3'd6, 1'b0};
+      default: return {16'd0, response, 4'd0, 3'd1, 1'b0};
+    endcase
+  endfunction
+
+  function void check_tm_entry(int cq, int index, tb_cpl entry, int tm_cq);
+    tb_tm_expect item;
+    int slot = int'(entry.raw[4][2:0]);
+    bit [7:0] function_code = entry.raw[6];
+    bit [7:0] expected;
+    string where = $sformatf("CQ %0d entry %0d (slot %0d function 0x%02x SQ %0d id 0x%04x response 0x%02x)", cq, index, slot,
+                             function_code, entry.sq, entry.command_id, entry.response);
+
+    tm_entries++;
+    tb_log::check(cq == tm_cq, $sformatf("model: %s arrived on CQ %0d, TM_CQ is %0d", where, cq, tm_cq));
+    tb_log::check(entry.raw[4][7:3] == 5'd0 && entry.raw[5] == 8'h00 && entry.raw[2][7:5] == 3'd0 && entry.raw[3][7:4] == 4'd0,
+                  $sformatf("model: %s reserved bits of bytes 2 to 5 not zero", where));
+    for (int i = 8; i < 16; i++) tb_log::check(entry.raw[i] == 8'h00, $sformatf("model: %s byte %0d is 0x%02x", where, i, entry.raw[i]));
+    foreach (tm_expected[i]) begin
+      if (!tm_expected[i].seen && tm_expected[i].slot == slot && tm_expected[i].function_code == function_code
+          && tm_expected[i].sq == int'(entry.sq) && tm_expected[i].command_id == entry.command_id) begin
+        item = tm_expected[i];
+        break;
+      end
+    end
+    if (item == null) begin
+      tb_log::error($sformatf("model: %s matches no task management request", where));
+      return;
+    end
+    item.seen = 1'b1;
+    item.seen_response = entry.response;
+
+    if (item.response >= 0) begin
+      expected = 8'(item.response);
+    end else begin
+      foreach (g_device.tm_requests[i]) begin
+        tb_dev_tm request = g_device.tm_requests[i];
+        if (request.consumed || request.slot != slot || request.function_code != function_code) continue;
+        if (targeted(function_code) && request.target != null && request.target.desc.command_id != entry.command_id) continue;
+        item.request = request;
+        request.consumed = 1'b1;
+        break;
+      end
+      if (item.request == null) begin
+        tb_log::error($sformatf("model: %s for a request that never reached the device", where));
+        return;
+      end
+      expected = device_result(item.request);
+    end
+    tb_log::check(entry.response == expected, $sformatf("model: %s response 0x%02x, expected 0x%02x", where, entry.response, expected));
+  endfunction
+
+  function int unsigned tm_open();
+    int unsigned count = 0;
+    foreach (tm_expected[i]) if (!tm_expected[i].seen && !tm_expected[i].optional) count++;
+    return count;
+  endfunction
+
   function void final_check();
     foreach (live[id]) tb_log::error($sformatf("model: %s never completed", live[id].describe()));
+    foreach (tm_expected[i])
+      if (!tm_expected[i].seen && !tm_expected[i].optional) tb_log::error($sformatf("model: %s never posted", tm_expected[i].describe()));
     foreach (finished[i]) void'(check_image(finished[i]));
   endfunction
 endclass

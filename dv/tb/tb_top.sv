@@ -124,6 +124,7 @@ module tb_top;
     longint unsigned seed;
     longint unsigned limit;
     tb_perf perf;
+    tb_tm_tests recovery;
 
     ctl.rst_n = 1'b1;
     ctl.axil_req = '0;
@@ -136,6 +137,9 @@ module tb_top;
     if (name.len() > 5 && name.substr(0, 4) == "perf_") begin
       perf = new(ctl, seed);
       tests = perf;
+    end else if (name.substr(0, 2) == "tm_" || name.substr(0, 3) == "esc_") begin
+      recovery = new(ctl, seed);
+      tests = recovery;
     end else begin
       tests = new(ctl, seed);
     end

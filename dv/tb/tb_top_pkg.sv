@@ -105,6 +105,7 @@ package tb_top_pkg;
   `include "tb_model.svh"
   `include "tb_host.svh"
   `include "tb_tests.svh"
+  `include "tb_tm_tests.svh"
   `include "tb_perf_monitor.svh"
   `include "tb_perf.svh"
 
