@@ -85,12 +85,12 @@ Limits, errors and mode changes
      - serious
      - A non-success answer moves the escalation ladder on, and a tag that
        lost traffic while aborting is marked expired again.
-     - planned (task management)
+     - ``tm_failed_abort_lost_rtt``, ``tm_rtt_while_aborting``
    * - DR-8
      - A second expiry is lost while the escalation slot is busy.
      - serious
      - Sticky per-tag expired flag and a picker that feeds slot 7.
-     - planned (task management)
+     - ``tm_expire_together``
    * - DR-9
      - A grant queued for a tag answered early is still served, and the
        device's Reject of that Data Out completes the tag's next command.
@@ -111,7 +111,7 @@ Limits, errors and mode changes
      - moderate
      - A command counts as sent from its first accepted beat
        (``cmd_sent``).
-     - planned (task management)
+     - ``tm_lu_reset_stalled_command``
 
 Budgets
 -------
@@ -130,7 +130,8 @@ Budgets
      - serious
      - One shared sweep with slots joining mid-pass; walk fields in
        flip-flops.
-     - planned (task management)
+     - ``tm_walk_join``, ``tm_lu_reset_other_lun`` (both measure the
+       doorbell to the request's first beat)
    * - DR-13
      - One-port buffers with 128-bit rows can't carry 8 bytes per cycle at
        odd alignment.
@@ -159,7 +160,7 @@ Budgets
      - moderate
      - Prescaler of at least 256 cycles, timeout of at most 32,767 ticks,
        sticky expired flag.
-     - planned (per-tag timer)
+     - ``tm_timeout_max``
 
 Second reading
 --------------
@@ -179,21 +180,23 @@ Second reading
      - serious
      - The Reject header carries the rejected transaction type (byte 16). A
        Reject of a Task Management Request never answers a command.
-     - ``reject_tm_request``
+     - ``reject_tm_request``, ``tm_reject_slot``
    * - R2-2
      - An unanswered software task management request holds its scoped tags
        for ever.
      - serious
      - Slots 0 to 6 get a timeout handled as a non-success result, and the
        device-lost path ends every busy slot.
-     - planned (task management)
+     - ``tm_software_slot_timeout``, ``tm_stale_answer_after_timeout``,
+       ``tm_escalation_fatal``
    * - R2-3
      - A Logical Unit Reset aborts a Query on the same LUN byte, and the
        late Query Response completes a new command on that tag.
      - serious
      - Resets scope SCSI commands only, and an answer whose type does not
        match the tag's kind is dropped with an error.
-     - ``answer_kind_mismatch``; the reset part is planned
+     - ``answer_kind_mismatch``, ``tm_lu_reset_query``,
+       ``tm_abort_targets_query_tag``
    * - R2-4
      - A tag retires while its command still waits in the transmit builder
        or a list read is outstanding, and the stale entry is sent for the
@@ -201,15 +204,15 @@ Second reading
      - serious
      - Two more retire conditions: no command entry held for the tag, and
        no list read outstanding (part of the DMA busy bit).
-     - message model rule 6; ``rw_random``; the abort case is planned
-       (``tm_abort_unsent_command``)
+     - message model rule 6; ``rw_random``; ``tm_abort_queued_command``
+       (queued in the transmit builder and waiting for its list read)
    * - R2-5
      - A Response that races an escalation step still moves the ladder to a
        Logical Unit Reset.
      - serious
      - Escalation ends on a local not-found result, and steps up only if the
        scoped tag is still unanswered.
-     - planned (task management)
+     - ``tm_escalation_response_race``
    * - R2-6
      - The SQ head counts issued reads, so software reuses a slot whose
        read is still in flight.

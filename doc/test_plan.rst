@@ -86,62 +86,143 @@ becomes a directed test. Those that need no task management are covered now.
      - the SQ head check of every test under out-of-order memory returns
        (not yet a directed test)
 
-The others (``tm_reject_names_slot``, ``tm_software_timeout``,
-``tm_stale_answer_after_timeout``, ``tm_abort_targets_query_tag``,
-``tm_abort_unsent_command``, ``tm_abort_answered_unsent_command``,
-``esc_step_after_answer``, ``tm_failed_abort_after_lost_traffic``,
-``esc_two_tags_expire_together``, ``tm_lu_reset_command_on_wire``,
-``tm_lu_reset_command_offered``, ``tm_walk_join_mid_pass``) wait for task
-management and are in the list below.
+The task management counterexamples are covered by the tests below.
 
-Planned with task management
-----------------------------
+.. list-table::
+   :header-rows: 1
 
-These cases wait for the task management slots, walks, per-tag timer and
-escalation ladder. Each becomes a directed test.
+   * - Counterexample
+     - Covered by
+   * - ``tm_reject_names_slot``
+     - ``reject_tm_request``, ``tm_reject_slot``
+   * - ``tm_software_timeout``
+     - ``tm_software_slot_timeout``
+   * - ``tm_stale_answer_after_timeout``
+     - ``tm_stale_answer_after_timeout``
+   * - ``tm_abort_targets_query_tag``
+     - ``tm_abort_targets_query_tag``
+   * - ``tm_abort_unsent_command``, ``tm_abort_answered_unsent_command``
+     - ``tm_abort_queued_command``
+   * - ``esc_step_after_answer``
+     - ``tm_escalation_response_race``
+   * - ``tm_failed_abort_after_lost_traffic``
+     - ``tm_failed_abort_lost_rtt``
+   * - ``esc_two_tags_expire_together``
+     - ``tm_expire_together``
+   * - ``tm_lu_reset_command_on_wire``, ``tm_lu_reset_command_offered``
+     - ``tm_lu_reset_stalled_command``
+   * - ``tm_walk_join_mid_pass``
+     - ``tm_walk_join``
+
+Task management
+---------------
+
+The device model takes a Task Management Request at its last beat, without
+waiting for room on its own transmit side, and answers it by a policy set per
+slot or per request: FUNCTION COMPLETE, FUNCTION SUCCEEDED, FUNCTION FAILED,
+Reject, never, or a test's own answer at a chosen moment. A successful Abort
+Task, Clear Task Set, Logical Unit Reset or Target Reset stops the tasks it
+names when the request is taken, except tasks whose answer is already queued.
+Resets other than Target Reset leave Queries and NOP OUTs alone, as the
+engine does. Query Task answers FUNCTION SUCCEEDED while the device holds the
+task. The device also checks every request's header and that each slot takes
+its next free sequence number.
+
+The reference model predicts:
+
+- response 0x81 for every command the device stopped, because nothing else
+  will answer it, and the device's own answer for every other command;
+- 0x82, 0x84, 0x85 and 0x86 where a test sets up device lost, a target not
+  found, a timeout or an unknown function;
+- the task management entry of every request (slot, function, SQ, command
+  identifier and response), matched per slot in any order across slots, with
+  the response taken from what the device sent back before the entry;
+- TM_STATUS from the entry's response, and the ERR_LOG entries of each case as
+  a set where the order is free.
+
+The doorbell to request time is measured from the rising edge that accepts
+the doorbell write to the first beat of the request on the transmit stream.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - Case
+     - Stimulus
+     - Checks
+   * - ``tm_registers``
+     - reset values, clamping of TICK, CMD_TIMEOUT and TM_TIMEOUT, field
+       widths, slot 7 writes, an unknown function, TM_CQ moved
+     - read-back values, outcome 6 and entry 0x86, INT_CAUSE.TM as RW1C and
+       its interrupt under INT_MASK
    * - ``tm_abort_races_response``
-     - Abort Task and the tag's Response cross, in both orders; the first
-       answer wins
+     - Abort Task and the tag's Response in both orders
+     - the first answer wins, the second Response is late traffic
    * - ``tm_rtt_while_aborting``
-     - an RTT arrives for a tag being aborted; dropped, no Data Out, tag
-       marked as having lost traffic
-   * - ``tm_lu_reset_other_lun``
-     - Logical Unit Reset on one LUN while another LUN streams
-   * - ``tm_lu_reset_stalled_command``
-     - a Command held on the link by ready low when the walk starts counts
-       as sent (DR-11)
-   * - ``tm_walk_join``
-     - a reset doorbell during an Abort walk and with every slot busy; walk
-       finishes within 300 cycles (DR-12)
-   * - ``tm_clear_task_set``, ``tm_target_reset``
-     - under traffic
-   * - ``tm_escalation_fatal``
-     - a silent device taken through Abort Task, Logical Unit Reset and
-       Target Reset to the fatal state, and recovery by enable
+     - RTT after the request is on the link
+     - error 0x18 logged, no Data Out, entry 0x81 with error 0x18
    * - ``tm_failed_abort_lost_rtt``
-     - an abort answered with a failure after an RTT was dropped (DR-7)
+     - the same RTT, then FUNCTION FAILED
+     - the tag expires at once and slot 7 aborts it (DR-7)
+   * - ``tm_lu_reset_other_lun``
+     - Logical Unit Reset of LUN 0 while LUN 1 streams reads, at 32 queues
+       with 256 tags in flight and at 1 queue with 4 tags
+     - LUN 0 commands aborted, LUN 1 untouched, request within 300 cycles
+   * - ``tm_lu_reset_stalled_command``
+     - transmit ready low, the reset doorbell swept across the Command's
+       offer
+     - a Command that reaches the device first is in scope (DR-11)
+   * - ``tm_walk_join``
+     - Abort Task walk, a reset joining it, then all seven software slots
+       busy over 128 tags
+     - every request within 300 cycles of its doorbell (DR-12)
+   * - ``tm_clear_task_set``, ``tm_target_reset``
+     - three requests under read and write traffic on four LUNs
+     - every entry and the memory image
+   * - ``tm_escalation_fatal``
+     - silent device through Abort Task, Logical Unit Reset and Target Reset
+     - entries 0x85 then 0x82 for every command, FATAL, INT_CAUSE, a slot
+       doorbell and fetching while FATAL, recovery by CTRL.ENABLE
    * - ``tm_expire_together``
-     - several tags expiring in one sweep (DR-8)
+     - six commands expiring in one sweep
+     - each escalated and aborted, six 0x44 entries logged (DR-8)
    * - ``tm_timeout_max``
-     - timeout at the largest allowed setting (DR-16)
+     - CMD_TIMEOUT 32,767 with TICK 256 (8.4 million cycles)
+     - expiry inside the window of CMD_TIMEOUT to CMD_TIMEOUT + 2 ticks
+       (DR-16)
    * - ``tm_reject_slot``
-     - a Reject of a Task Management Request ends its slot with a
-       non-success result (R2-1)
+     - Logical Unit Reset and Abort Task rejected, eight commands live
+     - outcome 3, entry 0x80, no command answered (R2-1)
    * - ``tm_software_slot_timeout``
-     - an unanswered software request times out and releases its scope
-       (R2-2)
+     - Logical Unit Reset never answered, TM_TIMEOUT 2
+     - outcome 4 inside the timeout window, 0x42 logged, scope released,
+       next request skips the held sequence number (R2-2)
+   * - ``tm_stale_answer_after_timeout``
+     - escalation Abort Task times out, its answer arrives during the Logical
+       Unit Reset
+     - the old answer is late traffic and does not end the reset
    * - ``tm_lu_reset_query``
-     - a Logical Unit Reset leaves a Query on the same LUN byte alone
-       (R2-3)
+     - Logical Unit Reset and Clear Task Set next to Queries on the same LUN
+       byte
+     - SCSI commands aborted, Queries end with their own answer (R2-3)
    * - ``tm_abort_queued_command``
-     - an aborted command still queued in the transmit builder is dropped
-       and its tag is not reused before the builder lets go (R2-4)
+     - Abort Task of a command queued behind a stalled one, and of one whose
+       scatter list read is outstanding
+     - command never sent, entry 0x81, tags reused cleanly (R2-4)
    * - ``tm_escalation_response_race``
-     - a Response that arrives during an escalation lap ends the
-       escalation (R2-5)
+     - Response ahead of the escalation abort's answer, and a Response
+       during the escalation reset that then times out
+     - ladder ends, no Target Reset (R2-5)
+   * - ``tm_abort_targets_query_tag``
+     - Abort Task and Query Task naming a Query, a NOP OUT, no command and
+       the wrong SQ
+     - outcome 2, entry 0x84, nothing sent
+   * - ``tm_query_task``
+     - Query Task answered SUCCEEDED, FAILED and Reject
+     - entries, the target keeps its own answer
+   * - ``tm_slot_busy_doorbell``
+     - second doorbells of busy slots 0 and 3
+     - BUSY at once, 0x41 logged with the slot, one request per slot
+   * - ``tm_random``
+     - random reads and writes on three queues with random aborts, Query
+       Task and resets, backpressure on every port
+     - every entry and the memory image
