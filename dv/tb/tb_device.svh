@@ -55,6 +55,7 @@ class tb_device;
     live.delete();
     answered.delete();
     nop_waiting.delete();
+    tm_requests.delete();
     tm_waiting.delete();
     foreach (tm_last_seq[s]) tm_last_seq[s] = -1;
     pushed = 0;

@@ -197,7 +197,7 @@ class tb_tm_tests extends tb_tests;
 
   // Submits commands and waits until the device holds every one of them.
   task submit_held(tb_cmd cmds[$]);
-    foreach (cmds[i]) host.submit(cmds[i], i == cmds.size() - 1);
+    foreach (cmds[i]) host.submit(cmds[i]);
     foreach (cmds[i]) begin
       tb_dev_task task_state;
       wait_task(cmds[i], task_state);
@@ -277,7 +277,7 @@ class tb_tm_tests extends tb_tests;
     // An unknown function ends at once with outcome 6 and raises INT_CAUSE.TM.
     host.setup_cq(0, 16, 1'b1, 255, 0);
     host.setup_cq(1, 16, 1'b0);
-    host.setup_sq(0, 0, 16);
+    host.setup_sq(0, 1, 16);
     regs.write(RegTmCq, 32'h0);
     host.tm_cq = 0;
     host.enable();
@@ -573,7 +573,8 @@ class tb_tm_tests extends tb_tests;
     tb_log::info($sformatf("tm_walk_join: longest doorbell to request %0d cycles with 7 slots walking over 128 tags", worst));
     for (int s = 0; s < 7; s++) wait_slot_idle(s);
     tb_log::check(model.engine_answered(by_lun[0][3]) && model.engine_answered(by_lun[5][1]), "an Abort Task target was not aborted");
-    foreach (by_lun[2][i]) tb_log::check(model.engine_answered(by_lun[2][i]), "a LUN 2 command escaped the reset");
+    for (int i = 0; i < by_lun[2].size(); i++)
+      tb_log::check(model.engine_answered(by_lun[2][i]), "a LUN 2 command escaped the reset");
     tb_log::check(!model.engine_answered(by_lun[3][5]), "Query Task aborted its target");
     for (int lun = 0; lun < 8; lun++) device.release_lun(8'(lun));
     finish_tm(600000);
@@ -582,6 +583,7 @@ class tb_tm_tests extends tb_tests;
   // CLEAR TASK SET AND TARGET RESET UNDER TRAFFIC
   task reset_under_traffic(bit [7:0] function_code);
     int unsigned rounds = 3;
+    g_cfg.watchdog_cycles = 2_000_000;
     tm_setup(64, 64, 2);
     log_count_unknown = 1'b1;
     device.first_delay_max = 1500;
@@ -610,6 +612,7 @@ class tb_tm_tests extends tb_tests;
       host.ring_slot(slot, function_code, lun);
       void'(model.expect_tm(slot, function_code));
       wait_slot_idle(slot);
+      wait_tm_entries(50000);
     end
     while (submitters > 0) @(negedge vif.clk);
     finish_tm();
@@ -852,7 +855,7 @@ class tb_tm_tests extends tb_tests;
     bit [31:0] value;
 
     tm_setup();
-    set_timers(256, 2, 2);
+    set_timers(256, 8, 2);
     device.held_luns[0] = 1'b1;
     device.tm_plans = '{TmAnswerNever, TmAnswerManual};
     cmd = host.test_unit_ready(0, 8'h00, 48);
@@ -1176,12 +1179,14 @@ class tb_tm_tests extends tb_tests;
         host.ring_slot_for(slot, function_code, target.cmd);
         void'(model.expect_tm_for(slot, function_code, target.cmd));
         wait_slot_idle(slot);
+        wait_tm_entries(50000);
         target.held = 1'b0;
       end else begin
         bit [7:0] lun = function_code == TmFunctionTargetReset ? 8'h00 : 8'(rng.range(0, 7));
         host.ring_slot(slot, function_code, lun);
         void'(model.expect_tm(slot, function_code));
         wait_slot_idle(slot);
+        wait_tm_entries(50000);
       end
       requests++;
     end
