@@ -213,6 +213,9 @@ class tb_device;
   local function void accept_query(tb_upiu upiu);
     tb_cmd cmd;
     tb_dev_task task_state;
+    bit [7:0] expected_flags;
+    int unsigned expected_data;
+    bit [7:0] payload[$];
     int serial = int'(upiu.get32(HeaderBytes - 4));
     if (!plans.exists(serial)) begin
       tb_log::error($sformatf("device: Query Request with unknown serial %0d: %s", serial, upiu.describe()));
@@ -222,9 +225,18 @@ class tb_device;
     cmd.times_sent++;
     commands_seen++;
     tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
-    tb_log::check(upiu.bytes.size() == HeaderBytes && upiu.segment_length() == 0,
-                  $sformatf("device: Query Request of %0d bytes: %s", upiu.bytes.size(), upiu.describe()));
-    tb_log::check(upiu.flags() == 8'h00 && upiu.lun() == 8'h00 && upiu.zero_bytes(5, 7),
+    expected_flags = cmd.desc.direction == DirRead ? 8'h01 : cmd.desc.direction == DirWrite ? 8'h02 : 8'h00;
+    expected_data = cmd.desc.direction == DirWrite ? cmd.desc.expected_length : 0;
+    tb_log::check(upiu.segment_length() == expected_data && upiu.data_bytes() == expected_data,
+                  $sformatf("device: Query Request carries %0d bytes, expected %0d: %s", upiu.data_bytes(), expected_data, upiu.describe()));
+    for (int i = 0; i < int'(expected_data) && i < cmd.write_data.size(); i++) begin
+      if (upiu.data(i) != cmd.write_data[i]) begin
+        tb_log::error($sformatf("device: Query write byte %0d is 0x%02x, expected 0x%02x", i, upiu.data(i), cmd.write_data[i]));
+        break;
+      end
+    end
+    cmd.data_out_bytes = upiu.data_bytes();
+    tb_log::check(upiu.flags() == expected_flags && upiu.lun() == 8'h00 && upiu.zero_bytes(5, 7),
                   $sformatf("device: Query Request header: %s", upiu.describe()));
     tb_log::check(upiu.function_code() == cmd.desc.query_function,
                   $sformatf("device: Query function 0x%02x, expected 0x%02x", upiu.function_code(), cmd.desc.query_function));
@@ -247,7 +259,11 @@ class tb_device;
     task_state.answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, upiu.tag());
     task_state.answer.bytes[4] = cmd.desc.query_function;
     task_state.answer.bytes[16] = 8'(cmd.serial);
-    cmd.expected_transfer = 0;
+    if (cmd.desc.direction == DirRead) begin
+      for (int i = 0; i < int'(cmd.desc.expected_length); i++) payload.push_back(8'(cmd.serial + i * 13));
+      task_state.answer.set_data(payload);
+    end
+    cmd.expected_transfer = cmd.desc.direction == DirWrite ? cmd.desc.expected_length : 0;
     live[int'(task_state.tag)] = task_state;
     if (live.num() > most_live) most_live = live.num();
   endfunction

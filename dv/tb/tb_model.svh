@@ -11,7 +11,6 @@ class tb_tm_expect;
   int sq;
   bit [15:0] command_id;
   int response = -1;                         // negative: the device's answer decides
-  bit optional;
   bit seen;
   bit [7:0] seen_response;
   tb_dev_tm request;
@@ -274,14 +273,14 @@ class tb_model;
 
   function int unsigned tm_open();
     int unsigned count = 0;
-    foreach (tm_expected[i]) if (!tm_expected[i].seen && !tm_expected[i].optional) count++;
+    foreach (tm_expected[i]) if (!tm_expected[i].seen) count++;
     return count;
   endfunction
 
   function void final_check();
     foreach (live[id]) tb_log::error($sformatf("model: %s never completed", live[id].describe()));
     foreach (tm_expected[i])
-      if (!tm_expected[i].seen && !tm_expected[i].optional) tb_log::error($sformatf("model: %s never posted", tm_expected[i].describe()));
+      if (!tm_expected[i].seen) tb_log::error($sformatf("model: %s never posted", tm_expected[i].describe()));
     foreach (finished[i]) void'(check_image(finished[i]));
   endfunction
 endclass

@@ -130,7 +130,7 @@ class tb_tm_tests extends tb_tests;
       request = nth_request(slot, index);
     end
     if (request == null) begin
-      tb_log::error($sformatf("request %0d of slot %0d not on the link %0d cycles after the doorbell", index, slot, max_cycles));
+      tb_log::error($sformatf("request %0d of slot %0d not on the link within %0d cycles", index, slot, max_cycles));
       report_open();
       $fatal(1, "no Task Management Request");
     end
@@ -627,7 +627,6 @@ class tb_tm_tests extends tb_tests;
     tb_cmd escalated;
     tb_cmd late_cmd;
     tb_dev_tm request;
-    tb_tm_expect lost;
     log_item_t logs[$];
     bit [31:0] value;
     bit [31:0] head;
@@ -655,8 +654,6 @@ class tb_tm_tests extends tb_tests;
     void'(model.expect_tm_for(EscalationSlot, TmFunctionAbortTask, escalated, ResponseTimedOut));
     void'(model.expect_tm_for(EscalationSlot, TmFunctionLuReset, escalated, ResponseTimedOut));
     void'(model.expect_tm_for(EscalationSlot, TmFunctionTargetReset, escalated, ResponseTimedOut));
-    lost = model.expect_tm_for(EscalationSlot, 8'h00, escalated, ResponseDeviceLost);
-    lost.optional = 1'b1;
     wait_request(EscalationSlot, request, 1, 20000);
     tb_log::check(request.function_code == TmFunctionLuReset && request.lun == escalated.desc.lun,
                   $sformatf("second escalation step is %s, expected a Logical Unit Reset of LUN 0x%02x", request.describe(),
