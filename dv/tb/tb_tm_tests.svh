@@ -1158,7 +1158,7 @@ class tb_tm_tests extends tb_tests;
       join_none
     end
 
-    while (submitters > 0 || model.live.num() > 4) begin
+    while ((submitters > 0 || model.live.num() > 4) && tb_log::errors == 0) begin
       bit [7:0] function_code = functions[rng.range(0, functions.size() - 1)];
       int slot = int'(rng.range(0, 6));
       repeat (rng.range(300, 2500)) @(negedge vif.clk);
@@ -1187,7 +1187,7 @@ class tb_tm_tests extends tb_tests;
       end
       requests++;
     end
-    finish_tm(4000000);
+    finish_tm(1000000);
     drain_log();
     tb_log::info($sformatf("tm_random: %0d requests aborted %0d tasks", requests, device.tasks_aborted));
     tb_log::check(requests > 0 && device.tasks_aborted > 0, "no request aborted anything");
