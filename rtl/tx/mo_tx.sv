@@ -163,24 +163,34 @@ module mo_tx
   // HEAD COMMAND CHECK
   // The drop lookup is registered to keep the tag decode off the pick. The head is
   // only sent or dropped once its lookup has been taken in an earlier cycle.
+  // A picked command leaves the FIFO one cycle after its pick, because the pick
+  // waits for link ready and the wide FIFO load must not.
   logic head_fresh_q;
   logic head_drop_q;
   logic head_drop;
   logic cmd_ok;
   logic link_cmd_done;
+  logic pick_cmd;
+  logic pick_cmd_q;
+  logic main_valid_q;
+  tx_beat_t main_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_fresh_q <= 1'b0;
       head_drop_q  <= 1'b0;
+      pick_cmd_q   <= 1'b0;
     end else begin
-      head_fresh_q <= ctx_valid && !ctx_pop;
+      head_fresh_q <= ctx_valid && !ctx_pop && !pick_cmd;
       head_drop_q  <= cmd_drop_i[ctx_head.tag[TagIdxWidth-1:0]];
+      pick_cmd_q   <= pick_cmd;
     end
   end
 
-  // A dropped command and a finished one would share cmd_done, so the drop waits a cycle.
-  assign head_drop = ctx_valid && head_fresh_q && head_drop_q && !link_cmd_done;
+  // A dropped command and a finished one would share cmd_done, so the drop waits while
+  // the last beat of a command is on the link. Testing the beat rather than its
+  // handshake keeps link ready off the FIFO.
+  assign head_drop = ctx_valid && head_fresh_q && head_drop_q && !(main_valid_q && main_q.cmd_last);
   assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !cmd_hold_i;
 
   // HEADER BUILDERS
@@ -254,7 +264,6 @@ module mo_tx
   logic                          cmd_turn;
   logic                          pick_tm;
   logic                          pick_dout;
-  logic                          pick_cmd;
   logic                          header_last;
   logic                          push_valid;
   logic                          push_ready;
@@ -276,7 +285,7 @@ module mo_tx
 
   assign tm_req_ready_o   = pick_tm;
   assign dout_seg_ready_o = pick_dout;
-  assign ctx_pop          = pick_cmd || head_drop;
+  assign ctx_pop          = pick_cmd_q || head_drop;
 
   assign header_last      = (beat_q == LastHeaderBeat);
   assign next_hdr         = tm_turn ? tm_hdr : dout_turn ? dout_hdr : cmd_hdr;
@@ -304,18 +313,12 @@ module mo_tx
     end
   end
 
-  // The header register loads whatever source is on turn while idle, so the wide load
-  // does not wait for the pick.
+  // The header registers load whatever source is on turn while idle, so the wide
+  // load does not wait for the pick.
   always_ff @(posedge clk_i) begin
     if (idle) begin
-      hdr_q <= next_hdr;
-    end
-    if (pick_tm) begin
-      cur_tag_q <= tm_req_i.task_tag;
-    end else if (pick_cmd) begin
-      cur_tag_q <= ctx_head.tag;
-    end else if (pick_dout) begin
-      cur_tag_q   <= dout_seg_i.tag;
+      hdr_q       <= next_hdr;
+      cur_tag_q   <= next_hdr.task_tag;
       keep_last_q <= (dout_seg_i.length[2:0] == '0) ? '1 : ~(8'hff << dout_seg_i.length[2:0]);
     end
   end
@@ -357,8 +360,6 @@ module mo_tx
   // A register with a skid entry behind it. Only beats pushed while the skid entry is
   // free and the register can load go straight to the link, which is what a
   // command's first beat waits for.
-  logic     main_valid_q;
-  tx_beat_t main_q;
   logic     skid_valid_q;
   tx_beat_t skid_q;
   logic     main_load;
@@ -384,11 +385,13 @@ module mo_tx
     end
   end
 
+  // The skid entry takes every beat pushed at it while it is free, so its load does
+  // not wait for link ready. It is only read once its valid bit is set.
   always_ff @(posedge clk_i) begin
     if (main_load) begin
       main_q <= skid_valid_q ? skid_q : push_beat;
     end
-    if (push_fire && !main_load) begin
+    if (!skid_valid_q) begin
       skid_q <= push_beat;
     end
   end
@@ -462,7 +465,9 @@ module mo_tx
   hold_stops_command_a :
   assert property (cmd_hold_i |-> !pick_cmd);
   no_drop_and_pick_a :
-  assert property (!(pick_cmd && head_drop));
+  assert property (!(pick_cmd_q && head_drop));
+  picked_head_waits_a :
+  assert property (pick_cmd |=> ctx_valid && $stable(ctx_head));
   skid_only_when_full_a :
   assert property (skid_valid_q |-> main_valid_q);
 
