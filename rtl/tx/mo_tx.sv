@@ -464,6 +464,8 @@ module mo_tx
   assert property (idle && tm_req_valid_i && push_ready |-> pick_tm);
   hold_stops_command_a :
   assert property (cmd_hold_i |-> !pick_cmd);
+  one_done_a :
+  assert property (!(link_cmd_done && head_drop));
   no_drop_and_pick_a :
   assert property (!(pick_cmd_q && head_drop));
   picked_head_waits_a :
