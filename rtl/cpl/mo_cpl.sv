@@ -221,6 +221,7 @@ module mo_cpl
   logic                       pop_q;
   queue_idx_t                 sel_q;
   logic       [NumQueues-1:0] sel_hot_q;  // sel_q as one-hot
+  logic       [NumQueues-1:0] sel_list_hot_q;  // sel_hot_q unless the pop takes the TM entry
   logic       [NumQueues-1:0] pop_hot;  // a queue's tail moves, for either kind of entry
   logic       [NumQueues-1:0] pop_list_hot;
   logic                       pop_any;
@@ -383,23 +384,25 @@ module mo_cpl
   assign issue    = arb_valid && !pop_q && flight_ready && out_room;
   assign pop_hot = {NumQueues{pop_q}} & sel_hot_q & eligible_q;
   assign pop_any = |pop_hot;
-  assign pop_list_hot = pop_hot & {NumQueues{!tm_pick_q}};
+  assign pop_list_hot = {NumQueues{pop_q}} & sel_list_hot_q & eligible_q;
   assign pop_fire = pop_any && !tm_pick_q;
   assign tm_pop = pop_any && tm_pick_q;
 
   // A waiting task management entry goes ahead of the command entries of its CQ.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pop_q     <= 1'b0;
-      sel_q     <= '0;
-      sel_hot_q <= '0;
-      tm_pick_q <= 1'b0;
+      pop_q          <= 1'b0;
+      sel_q          <= '0;
+      sel_hot_q      <= '0;
+      sel_list_hot_q <= '0;
+      tm_pick_q      <= 1'b0;
     end else begin
       pop_q <= issue;
       if (issue) begin
-        sel_q     <= arb_idx;
-        sel_hot_q <= arb_grant;
-        tm_pick_q <= |(tm_waiting & arb_grant);
+        sel_q          <= arb_idx;
+        sel_hot_q      <= arb_grant;
+        sel_list_hot_q <= arb_grant & ~tm_waiting;
+        tm_pick_q      <= |(tm_waiting & arb_grant);
       end
     end
   end
@@ -650,6 +653,8 @@ module mo_cpl
   assert property (tm_valid_q |-> 32'(tm_cq_q) < NumQueues);
   sel_onehot_a :
   assert property (pop_q |-> $onehot(sel_hot_q) && sel_hot_q[sel_q]);
+  list_sel_a :
+  assert property (pop_q |-> sel_list_hot_q == (tm_pick_q ? '0 : sel_hot_q));
   base_next_a :
   assert property (c_valid_q |-> base_next == c_base_high_q + 1'b1);
   flight_never_full_a :
