@@ -107,6 +107,7 @@ module mo_tm
   logic         [ NumTags-1:0] aborting;
   logic         [ NumTags-1:0] scoped;
   logic         [ NumTags-1:0] restart;
+  logic         [ NumTags-1:0] restart_q;
   logic         [ NumTags-1:0] timer_stop;
 
   // SLOT SIGNALS
@@ -237,8 +238,9 @@ module mo_tm
     assign lost_event = (aborting[t] && ((done_hit && cmd_done_dropped_i) || grant_lost_hit))
         || (err_hit && err_code == ErrRxRttAborting);
 
-    // Walk write-back, gated by the tag's flags at this cycle
-    assign scope_set = (wb_hit && live_q[t] && !retiring_q[t])
+    // Walk write-back, gated by the tag's flags in this cycle, so a tag
+    // answered after its read is never scoped
+    assign scope_set = (wb_hit && open && !answer_hit)
         ? (wb_any | (wb_sent & {NumSlots{sent_q[t] || sent_hit}})) : '0;
 
     // Slot results
@@ -539,6 +541,16 @@ module mo_tm
   assign tm_cpl_o = cpl_out_q;
 
   // COMMAND TIMER
+  // Restarts reach the timer a cycle late to keep the tag error inputs off the
+  // sweeper's cancel path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= '0;
+    end else begin
+      restart_q <= restart;
+    end
+  end
+
   mo_tm_timer #(
       .NumTags(NumTags)
   ) u_timer (
@@ -549,7 +561,7 @@ module mo_tm
       .tick_o        (tick),
       .arm_valid_i   (alloc_valid_i && alloc_i.error == ErrNone && !fatal_q),
       .arm_tag_i     (alloc_i.tag),
-      .restart_i     (restart),
+      .restart_i     (restart_q),
       .stop_i        (timer_stop),
       .expire_valid_o(expire_valid),
       .expire_tag_o  (expire_tag)

@@ -95,56 +95,59 @@ module mo_tm_esc
   logic      ring;
   logic      non_success;
 
-  assign ring = state_q == EscRing && slot_idle_i && (fatal_i || !slot_none_free_i);
+  assign ring = state_q == EscRing && slot_idle_i && !slot_none_free_i;
   assign non_success = slot_outcome_i == TmOutRejected || slot_outcome_i == TmOutTimedOut
       || (slot_outcome_i == TmOutDevice && !tm_success(
       slot_service_i
   ));
 
+  // The device-lost step posts no entry, so the ladder ends with the verdict.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= EscIdle;
-      step_q <= StepAbort;
-      tag_q <= '0;
-      lun_q <= '0;
-      sq_id_q <= '0;
+      state_q  <= EscIdle;
+      step_q   <= StepAbort;
+      tag_q    <= '0;
+      lun_q    <= '0;
+      sq_id_q  <= '0;
       cmd_id_q <= '0;
-      lost_q <= 1'b0;
+      lost_q   <= 1'b0;
     end else begin
       lost_q <= 1'b0;
       case (state_q)
         EscIdle: begin
           if (pick_valid && take) begin
-            state_q <= EscRing;
-            tag_q   <= pick_tag;
+            state_q  <= EscRing;
+            tag_q    <= pick_tag;
             lun_q    <= pick_fields.lun;
             sq_id_q  <= pick_fields.sq_id;
             cmd_id_q <= pick_fields.cmd_id;
-            step_q  <= (pick_fields.kind == DescScsi) ? StepAbort : StepTarget;
+            step_q   <= (pick_fields.kind == DescScsi) ? StepAbort : StepTarget;
           end
         end
         EscRing: begin
           // With every sequence number held by a timed-out request the ladder
-          // can't go on, so the device is declared lost and the step ends at once.
+          // can't go on, so the device is declared lost.
           if (ring) begin
             state_q <= EscRun;
-          end else if (slot_idle_i && slot_none_free_i && !fatal_i && !lost_q) begin
-            lost_q <= 1'b1;
-            step_q <= StepLost;
+          end else if (slot_idle_i && slot_none_free_i) begin
+            state_q <= EscIdle;
+            lost_q  <= 1'b1;
           end
         end
         EscRun: begin
           if (slot_result_i) begin
             state_q <= EscIdle;
-            if (step_q != StepLost && non_success && own_pending_i) begin
-              state_q <= EscRing;
+            if (non_success && own_pending_i) begin
               case (step_q)
-                StepAbort: step_q <= StepLun;
-                StepLun:   step_q <= StepTarget;
-                default: begin
-                  step_q <= StepLost;
-                  lost_q <= 1'b1;
+                StepAbort: begin
+                  state_q <= EscRing;
+                  step_q  <= StepLun;
                 end
+                StepLun: begin
+                  state_q <= EscRing;
+                  step_q  <= StepTarget;
+                end
+                default: lost_q <= 1'b1;
               endcase
             end
           end

@@ -24,8 +24,7 @@ package mo_tm_pkg;
   typedef enum logic [1:0] {
     StepAbort  = 2'd0,
     StepLun    = 2'd1,
-    StepTarget = 2'd2,
-    StepLost   = 2'd3
+    StepTarget = 2'd2
   } esc_step_e;
 
   // FUNCTION DECODE

@@ -84,9 +84,13 @@ module mo_tm_slot
   // SEQUENCE NUMBERS
   // The next number after the current one that no timed-out request still holds.
   // The held set is rotated to start after the current number, and its lowest
-  // free bit is isolated with x & -x, so no priority chain is built.
+  // free bit is isolated with x & -x, so no priority chain is built. Both
+  // results are registered. They are one cycle old at a doorbell, which is
+  // safe because a number is only added by the slot's own timeout and the slot
+  // stays busy for at least two cycles after it.
   tm_seq_t                   next_seq;
-  logic                      none_free;
+  tm_seq_t                   next_seq_q;
+  logic                      none_free_q;
   logic         [NumSeq-1:0] rotated;
   logic         [NumSeq-1:0] free_bits;
   logic         [NumSeq-1:0] first_free;
@@ -105,8 +109,17 @@ module mo_tm_slot
     end
   end
 
-  assign next_seq  = seq_q + 1'b1 + first_idx;
-  assign none_free = &timed_out_q;
+  assign next_seq = seq_q + 1'b1 + first_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_seq_q  <= '0;
+      none_free_q <= 1'b0;
+    end else begin
+      next_seq_q  <= next_seq;
+      none_free_q <= &timed_out_q;
+    end
+  end
 
   // NEXT STATE
   logic              accept;
@@ -116,7 +129,7 @@ module mo_tm_slot
   tm_outcome_e       decide_outcome;
   logic        [7:0] decide_service;
 
-  assign accept = doorbell_i && state_q == SlotIdle && (fatal_i || !none_free);
+  assign accept = doorbell_i && state_q == SlotIdle && (fatal_i || !none_free_q);
   assign resp_match = resp_valid_i && state_q == SlotWait && resp_i.seq == seq_q;
   assign expire = state_q == SlotWait && tick_i && ticks_q >= {1'b0, tm_timeout_i};
 
@@ -217,7 +230,7 @@ module mo_tm_slot
         found_q        <= 1'b0;
         lose_pending_q <= 1'b0;
         if (!fatal_i && tm_func_known(req_i.func)) begin
-          seq_q <= next_seq;
+          seq_q <= next_seq_q;
         end
       end
 
@@ -304,13 +317,13 @@ module mo_tm_slot
 
   // STATUS AND RESULT
   assign status_o = '{
-          busy: state_q != SlotIdle || (none_free && !fatal_i),
+          busy: state_q != SlotIdle || (none_free_q && !fatal_i),
           outcome: outcome_q,
           service_resp: service_q,
           req: req_q
       };
   assign idle_o = state_q == SlotIdle;
-  assign none_free_o = none_free;
+  assign none_free_o = none_free_q;
   assign late_o = late_q;
 
   assign result_o = result_q;

@@ -335,6 +335,7 @@ module tb_tm;
     begin
       req_rec_t rec = req_q[found];
       req_q.delete(found);
+      $display("[%0d] slot %0d request %0d cycles after its start", cycle, slot, rec.at - since);
       if (rec.at - since > bound)
         fail(
             $sformatf(
@@ -615,7 +616,7 @@ module tb_tm;
     expect_cpl(EscSlot, TmLuReset, 5, 16'h2020, 8'h85, 4 * tick, done_at);
     expect_req(EscSlot, TmTargetReset, 0, 0, 2, done_at, 400);
     expect_cpl(EscSlot, TmTargetReset, 5, 16'h2020, 8'h85, 4 * tick, done_at);
-    expect_cpl(EscSlot, TmTargetReset, 5, 16'h2020, 8'h82, 100, done_at);
+    wait_cycles(4);
     if (!fatal) fail("fatal not set after the ladder");
     expect_retired(20, AnsDeviceLost, 100);
     wait_cycles(4);
