@@ -67,7 +67,8 @@ Units
      - grant table, Data Out buffer, segment splitting
    * - Task management and recovery
      - ``mo_tm``
-     - per-tag lifecycle flags, walk fields, retire picker
+     - per-tag lifecycle flags, scope bits and walk fields, task management
+       slots, table walk, command timer, escalation ladder, retire picker
 
 Channels between units
 ----------------------
@@ -199,3 +200,155 @@ already retiring, its DMA busy bit is clear (no write unacknowledged and no
 list read outstanding), it holds no grant, the transmit builder holds no
 command entry for it, and no task management slot has it in scope. The pick
 sets the retiring flag, and the free clears it along with live.
+
+Recovery
+--------
+
+Recovery keeps every per-tag flag in flip-flops, so events from several units
+that name one tag in one cycle merge without a port conflict. Per tag it holds
+live, sent, answered, retiring, command pending, expired and lost traffic, one
+scope bit per slot, the error code, the answer source, and the walk fields
+(LUN byte, SQ number, command identifier, kind) written at allocation. The
+aborting mark is not stored. It is the OR of the scope bits of the slots
+running Abort Task, Logical Unit Reset, Clear Task Set or Target Reset, so a
+result on one slot never clears another slot's abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mo_tm``
+     - per-tag flags and merge of events, slot results applied to the
+       scope, request and entry output registers, error events, device lost
+   * - ``mo_tm_slot``
+     - one slot: request, sequence numbers and the set of timed-out ones,
+       request timeout, result, entry and status
+   * - ``mo_tm_walk``
+     - the shared walk pointer, lap counters and the compare of every
+       walking slot
+   * - ``mo_tm_timer``
+     - tick prescaler, 16-bit start stamp per tag and the sweeper
+   * - ``mo_tm_esc``
+     - expired-tag picker and the ladder on slot 7
+   * - ``mo_tm_retire``
+     - two-stage round-robin picker, used for retire and for escalation
+
+Slots
+~~~~~
+
+Slots 0 to 6 take their doorbells from the register block and slot 7 takes
+them from escalation. A doorbell on a busy slot is dropped here and logged by
+the register block. A slot moves through these states:
+
+- walk, from the cycle after the doorbell until its lap ends;
+- send, while its request waits in the output register for the transmit
+  builder;
+- wait, until the answer with its sequence number or the request timeout;
+- post, until the completion writer takes its entry.
+
+An unknown function, a doorbell while fatal and an Abort Task or Query Task
+that found nothing go straight to post. The result is applied to the tags in
+the first post cycle: the scope is released, success of an aborting function
+answers every scoped open tag with ``AnsAborted``, and failure, Reject or
+timeout marks the scoped tags with lost traffic expired and restarts the
+timer of the others.
+
+The requests and the entries of all slots pass through one output register
+each, loaded from the lowest-numbered waiting slot. ``cmd_hold_o`` is the OR of
+the doorbells and of every slot in walk or send.
+
+The next sequence number is the first one after the current number that no
+timed-out request holds. The set is rotated and its lowest free bit is
+isolated with x AND -x, so there is no 32-step priority chain.
+
+Walk
+~~~~
+
+One pointer steps one tag per cycle while any slot still has tags to read in
+its lap. The walk runs in three stages:
+
+1. The pointer selects the tag's live and answered flags and its walk fields
+   into registers.
+2. Every walking slot compares them against its criteria.
+3. The hits are written to the scope bits of a tag that is still live and
+   unanswered in that cycle.
+
+The sent flag is read only in stage 3, including a ``cmd_sent`` event of the
+same cycle, so a command offered while its tag is in the pipeline is still
+scoped. A slot that joins mid-pass starts at the current pointer and counts
+NumTags reads, then two more cycles for the pipeline to drain. The lap ends 259
+cycles after the doorbell at 256 tags, whatever the number of walking slots.
+
+The Abort Task and Query Task target is kept by the slot at write-back
+together with its LUN byte, which the request carries. Escalation adds one
+more criterion to slot 7, its own tag, which is scoped whether sent or not.
+
+Command timer
+~~~~~~~~~~~~~
+
+A prescaler gives a tick every TICK cycles and a 16-bit tick count. Each tag
+stores the count at allocation and at a restart, and is armed until it is
+answered or reported. The sweeper reads one stamp per cycle, subtracts it from
+the count in the next cycle, and reports the tag in the cycle after if more
+than CMD_TIMEOUT ticks have passed. A stamp written while the old value is
+still in the sweeper cancels that read, so a restarted or reallocated tag is
+never reported on its old stamp. The report sets the expired flag, records
+0x44 if the tag has no error yet, and goes to the error log. Because a lap
+takes NumTags cycles and a tick is at least 256 cycles, the expiry can land up
+to three cycles after CMD_TIMEOUT + 2 ticks when TICK is 256 and the tag is
+allocated just after a tick.
+
+Escalation
+~~~~~~~~~~
+
+The escalation picker is a second instance of the retire picker over the
+expired, live and unanswered tags. It takes a tag only while slot 7 and the
+ladder are idle and the engine is not fatal. The ladder starts at Abort Task
+for a SCSI command and at Target Reset for a Query or NOP OUT. After each
+result it reads the tag's slot 7 scope bit and answered flag in the result
+cycle, before the scope is released, and steps up only after a failure,
+Reject or timeout with the tag still in scope and unanswered.
+
+A failed Target Reset with the tag still open declares the device lost, and
+so does a step that finds every sequence number of slot 7 held by a timed-out
+request. This step posts no entry and ends the ladder. The verdict is applied
+in the next cycle: every open tag is answered with ``AnsDeviceLost``, every
+slot in walk, send or wait ends with outcome 5 and posts its entry, and 0x43
+is logged. A slot in send keeps its request offered until it is taken, so the
+handshake holds, and ends then.
+
+Error events
+~~~~~~~~~~~~
+
+Recovery sends these events to the register block as source 6:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Tag field
+     - Raised by
+   * - 0x42
+     - slot number, tag valid 0
+     - request timeout of a slot
+   * - 0x43
+     - 0, tag valid 0
+     - device-lost verdict
+   * - 0x44
+     - the tag, tag valid 1
+     - command timeout
+
+A command timeout goes out in its own cycle. Request timeouts and the
+device-lost verdict wait in pending bits behind it, because the sweeper
+reports at most one tag per cycle.
+
+What was run
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/tm`` drives the unit alone at 256 tags with
+directed cases: a Logical Unit Reset over a full table, seven slots joining
+one walk, Abort Task races, a failed abort after a dropped RTT, request
+timeouts with late answers, the full ladder to the fatal state, and unknown
+functions and Rejects. The top-level task management tests are listed in the
+test plan.
