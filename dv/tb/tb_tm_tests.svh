@@ -687,7 +687,9 @@ class tb_tm_tests extends tb_tests;
     tb_log::check(device.tm_count(0) == 0, "a software request reached the link while FATAL was set");
     regs.write(RegIntCause, CauseTm);
 
-    // Recovery by clearing and setting CTRL.ENABLE
+    // Recovery by clearing and setting CTRL.ENABLE. The later reads move
+    // 40 KiB on the link, longer than the 16-tick timeout, so it is raised.
+    regs.write(RegCmdTimeout, 32'd1024);
     regs.write(RegCtrl, 32'h0);
     regs.read(RegStatus, value);
     tb_log::check(!value[1], $sformatf("STATUS reads 0x%08x after CTRL.ENABLE was cleared, expected FATAL clear", value));
