@@ -32,7 +32,6 @@ class tb_dev_task;
   bit answer_queued;
   longint unsigned ready_cycle;
   bit held;                                  // sends nothing until released
-  bit aborted;
 endclass
 
 class tb_dev_tm;
@@ -48,9 +47,7 @@ class tb_dev_tm;
   longint unsigned due;                      // cycle of an automatic answer
   tb_upiu answer;
   bit delivered;
-  longint unsigned delivered_cycle;
   bit consumed;                              // matched to a completion entry
-  tb_cmd aborted[$];
 
   function bit rejected();
     return answer != null && answer.kind() == TypeReject;

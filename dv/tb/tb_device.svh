@@ -78,16 +78,6 @@ class tb_device;
   endfunction
 
   // HOLDING TASKS
-  function void hold(tb_cmd cmd);
-    tb_dev_task task_state = find(cmd);
-    if (task_state != null) task_state.held = 1'b1;
-  endfunction
-
-  function void release_task(tb_cmd cmd);
-    tb_dev_task task_state = find(cmd);
-    if (task_state != null) task_state.held = 1'b0;
-  endfunction
-
   function void release_lun(bit [7:0] lun);
     held_luns.delete(int'(lun));
     foreach (live[tag]) if (live[tag].lun == lun) live[tag].held = 1'b0;
@@ -96,10 +86,7 @@ class tb_device;
   // After the engine declares the device lost, every tag it held is free
   // again, so the tasks are dropped without an answer.
   function void forget_tasks();
-    foreach (live[tag]) begin
-      live[tag].aborted = 1'b1;
-      answered[tag] = live[tag];
-    end
+    foreach (live[tag]) answered[tag] = live[tag];
     live.delete();
   endfunction
 
@@ -382,10 +369,8 @@ class tb_device;
     end
     foreach (victims[i]) begin
       tb_dev_task task_state = live[victims[i]];
-      task_state.aborted = 1'b1;
       answered[victims[i]] = task_state;
       live.delete(victims[i]);
-      request.aborted.push_back(task_state.cmd);
       tasks_aborted++;
       if (model != null) model.device_aborted(task_state.cmd);
       tb_log::note($sformatf("device: tag %0d aborted by %s, %s", victims[i], request.describe(), task_state.cmd.describe()));
@@ -652,7 +637,6 @@ class tb_device;
       foreach (tm_requests[i]) begin
         if (tm_requests[i].answer == upiu) begin
           tm_requests[i].delivered = 1'b1;
-          tm_requests[i].delivered_cycle = now;
         end
       end
       return;

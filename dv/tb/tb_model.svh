@@ -12,7 +12,6 @@ class tb_tm_expect;
   bit [15:0] command_id;
   int response = -1;                         // negative: the device's answer decides
   bit seen;
-  bit [7:0] seen_response;
   tb_dev_tm request;
 
   function string describe();
@@ -27,7 +26,6 @@ class tb_model;
   int unsigned completions;
   bit [7:0] engine_answer[int];              // by serial, commands answered by the engine itself
   tb_tm_expect tm_expected[$];
-  int unsigned tm_entries;
 
   function new(tb_mem mem);
     this.mem = mem;
@@ -232,7 +230,6 @@ class tb_model;
     string where = $sformatf("CQ %0d entry %0d (slot %0d function 0x%02x SQ %0d id 0x%04x response 0x%02x)", cq, index, slot,
                              function_code, entry.sq, entry.command_id, entry.response);
 
-    tm_entries++;
     tb_log::check(cq == tm_cq, $sformatf("model: %s arrived on CQ %0d, TM_CQ is %0d", where, cq, tm_cq));
     tb_log::check(entry.raw[4][7:3] == 5'd0 && entry.raw[5] == 8'h00 && entry.raw[2][7:5] == 3'd0 && entry.raw[3][7:4] == 4'd0,
                   $sformatf("model: %s reserved bits of bytes 2 to 5 not zero", where));
@@ -249,7 +246,6 @@ class tb_model;
       return;
     end
     item.seen = 1'b1;
-    item.seen_response = entry.response;
 
     if (item.response >= 0) begin
       expected = 8'(item.response);
