@@ -36,9 +36,20 @@ module mo_fv_tag_live
     // Completion writer side
     input logic retire_ready_i,
     input logic free_valid_i,
-    input tag_t free_tag_i
+    input tag_t free_tag_i,
+
+    // Task management
+    input tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_i,
+    input logic         [Cfg.NumTmSlots-1:0] tm_doorbell_i,
+    input logic                              tm_resp_valid_i,
+    input tm_resp_t                          tm_resp_i,
+    input logic                              grant_lost_valid_i,
+    input tag_t                              grant_lost_tag_i,
+    input logic                              tm_req_ready_i,
+    input logic                              tm_cpl_ready_i
 );
 
+  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned TagIdxWidth = $clog2(NumTags);
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
@@ -56,7 +67,20 @@ module mo_fv_tag_live
   logic                  tag_idle;
   logic    [NumTags-1:0] answered;
   logic    [NumTags-1:0] aborting;
+  logic    [NumTags-1:0] rtt_block;
+  logic    [NumTags-1:0] cmd_drop;
+  logic                  tm_req_valid;
+  tm_req_t               tm_req;
+  logic                  cmd_hold;
+  logic                  tm_cpl_valid;
+  tm_cpl_t               tm_cpl;
+  logic                  fatal;
+  logic                  tm_idle;
+  logic                  late;
+  logic                  err_valid;
+  err_ev_t               err;
   // verilator lint_on UNUSEDSIGNAL
+  tm_slot_status_t [NumTmSlots-1:0] tm_status;
   logic    [NumTags-1:0] live;
   logic                  retire_valid;
   retire_t               retire;
@@ -92,6 +116,10 @@ module mo_fv_tag_live
   ) u_tm (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_cfg_i),
+      .tm_slot_req_i     (tm_slot_req_i),
+      .tm_doorbell_i     (tm_doorbell_i),
+      .tm_status_o       (tm_status),
       .alloc_valid_i     (alloc_fire),
       .alloc_ready_o     (tm_alloc_ready),
       .alloc_i           (alloc),
@@ -104,11 +132,29 @@ module mo_fv_tag_live
       .answer_i          (answer_i),
       .tag_err_valid_i   (tag_err_valid_i),
       .tag_err_i         (tag_err_i),
+      .tm_resp_valid_i   (tm_resp_valid_i),
+      .tm_resp_i         (tm_resp_i),
+      .grant_lost_valid_i(grant_lost_valid_i),
+      .grant_lost_tag_i  (grant_lost_tag_i),
       .dma_busy_i        (dma_busy_i),
       .grant_held_i      (grant_held_i),
       .live_o            (live),
       .answered_o        (answered),
       .aborting_o        (aborting),
+      .rtt_block_o       (rtt_block),
+      .cmd_drop_o        (cmd_drop),
+      .tm_req_valid_o    (tm_req_valid),
+      .tm_req_ready_i    (tm_req_ready_i),
+      .tm_req_o          (tm_req),
+      .cmd_hold_o        (cmd_hold),
+      .tm_cpl_valid_o    (tm_cpl_valid),
+      .tm_cpl_ready_i    (tm_cpl_ready_i),
+      .tm_cpl_o          (tm_cpl),
+      .fatal_o           (fatal),
+      .idle_o            (tm_idle),
+      .late_o            (late),
+      .err_valid_o       (err_valid),
+      .err_o             (err),
       .retire_valid_o    (retire_valid),
       .retire_ready_i    (retire_ready_i),
       .retire_o          (retire),
@@ -128,6 +174,20 @@ module mo_fv_tag_live
       assume (!rst_ni);
     end
   end
+
+  // TASK MANAGEMENT INPUTS
+  mo_fv_tm_env #(
+      .Cfg(Cfg)
+  ) u_env (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_cfg_i),
+      .tm_slot_req_i     (tm_slot_req_i),
+      .tm_doorbell_i     (tm_doorbell_i),
+      .tm_status_i       (tm_status),
+      .grant_lost_valid_i(grant_lost_valid_i),
+      .grant_lost_tag_i  (grant_lost_tag_i)
+  );
 
   // TAKEN RETIRE RECORDS
   // The completion writer frees only a tag whose record it has taken and not

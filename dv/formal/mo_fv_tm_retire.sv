@@ -27,9 +27,21 @@ module mo_fv_tm_retire
     input logic     [     NumTags-1:0] grant_held_i,
     input logic                        retire_ready_i,
     input logic                        free_valid_i,
-    input tag_t                        free_tag_i
+    input tag_t                        free_tag_i,
+
+    // Task management
+    input glb_cfg_t                           glb_cfg_i,
+    input tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_i,
+    input logic         [Cfg.NumTmSlots-1:0] tm_doorbell_i,
+    input logic                              tm_resp_valid_i,
+    input tm_resp_t                          tm_resp_i,
+    input logic                              grant_lost_valid_i,
+    input tag_t                              grant_lost_tag_i,
+    input logic                              tm_req_ready_i,
+    input logic                              tm_cpl_ready_i
 );
 
+  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned TagIdxWidth = $clog2(NumTags);
   localparam int unsigned WaitWidth = $clog2(RetireDepth + 2);
 
@@ -40,10 +52,23 @@ module mo_fv_tm_retire
   logic    [NumTags-1:0] live;
   logic    [NumTags-1:0] answered;
   // verilator lint_off UNUSEDSIGNAL
-  logic    [NumTags-1:0] aborting;
+  logic            [    NumTags-1:0] aborting;
+  logic            [    NumTags-1:0] rtt_block;
+  logic            [    NumTags-1:0] cmd_drop;
+  logic                              tm_req_valid;
+  tm_req_t                           tm_req;
+  logic                              cmd_hold;
+  logic                              tm_cpl_valid;
+  tm_cpl_t                           tm_cpl;
+  logic                              fatal;
+  logic                              tm_idle;
+  logic                              late;
+  logic                              err_valid;
+  err_ev_t                           err;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  retire_valid;
-  retire_t               retire;
+  tm_slot_status_t [NumTmSlots-1:0] tm_status;
+  logic                              retire_valid;
+  retire_t                           retire;
 
   assign alloc_fire = alloc_valid_i && alloc_ready;
 
@@ -52,6 +77,10 @@ module mo_fv_tm_retire
   ) u_tm (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_cfg_i),
+      .tm_slot_req_i     (tm_slot_req_i),
+      .tm_doorbell_i     (tm_doorbell_i),
+      .tm_status_o       (tm_status),
       .alloc_valid_i     (alloc_fire),
       .alloc_ready_o     (alloc_ready),
       .alloc_i           (alloc_i),
@@ -64,11 +93,29 @@ module mo_fv_tm_retire
       .answer_i          (answer_i),
       .tag_err_valid_i   (tag_err_valid_i),
       .tag_err_i         (tag_err_i),
+      .tm_resp_valid_i   (tm_resp_valid_i),
+      .tm_resp_i         (tm_resp_i),
+      .grant_lost_valid_i(grant_lost_valid_i),
+      .grant_lost_tag_i  (grant_lost_tag_i),
       .dma_busy_i        (dma_busy_i),
       .grant_held_i      (grant_held_i),
       .live_o            (live),
       .answered_o        (answered),
       .aborting_o        (aborting),
+      .rtt_block_o       (rtt_block),
+      .cmd_drop_o        (cmd_drop),
+      .tm_req_valid_o    (tm_req_valid),
+      .tm_req_ready_i    (tm_req_ready_i),
+      .tm_req_o          (tm_req),
+      .cmd_hold_o        (cmd_hold),
+      .tm_cpl_valid_o    (tm_cpl_valid),
+      .tm_cpl_ready_i    (tm_cpl_ready_i),
+      .tm_cpl_o          (tm_cpl),
+      .fatal_o           (fatal),
+      .idle_o            (tm_idle),
+      .late_o            (late),
+      .err_valid_o       (err_valid),
+      .err_o             (err),
       .retire_valid_o    (retire_valid),
       .retire_ready_i    (retire_ready_i),
       .retire_o          (retire),
@@ -103,6 +150,19 @@ module mo_fv_tm_retire
   end
 
   // ENVIRONMENT
+  mo_fv_tm_env #(
+      .Cfg(Cfg)
+  ) u_env (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .glb_cfg_i         (glb_cfg_i),
+      .tm_slot_req_i     (tm_slot_req_i),
+      .tm_doorbell_i     (tm_doorbell_i),
+      .tm_status_i       (tm_status),
+      .grant_lost_valid_i(grant_lost_valid_i),
+      .grant_lost_tag_i  (grant_lost_tag_i)
+  );
+
   // Allocation names a tag in range that is not live, as mo_fv_tag_live proves.
   // The completion writer takes every record from its second cycle out of reset
   // and frees only a tag whose record it took.

@@ -1,4 +1,4 @@
-// Proof harness for Data Out bytes on the link against the segments the transmit builder takes.
+// Proof harness for Data Out bytes leaving the transmit builder against the segments it takes.
 module mo_fv_tx_bytes
   import mo_pkg::*;
 #(
@@ -18,12 +18,15 @@ module mo_fv_tx_bytes
     input logic       dout_beat_valid_i,
     input dout_beat_t dout_beat_i,
 
-    // Commands and their context
+    // Commands, their context and task management
     input logic               cmd_go_valid_i,
     input tag_t               cmd_go_tag_i,
     input logic               ctx_rd_ready_i,
     input ctx_t               ctx_rsp_i,
-    input logic [NumTags-1:0] aborting_i,
+    input logic               tm_req_valid_i,
+    input tm_req_t            tm_req_i,
+    input logic               cmd_hold_i,
+    input logic [NumTags-1:0] cmd_drop_i,
 
     input logic link_tx_ready_i
 );
@@ -32,24 +35,26 @@ module mo_fv_tx_bytes
   localparam int unsigned BeatCountWidth = 16;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
+  typedef logic [BeatCountWidth-1:0] beat_count_t;
 
   // verilator lint_off UNUSEDSIGNAL
   logic                     cmd_go_ready;
+  logic                     tm_req_ready;
   logic                     cmd_sent_valid;
   tag_t                     cmd_sent_tag;
   logic                     cmd_done_valid;
   tag_t                     cmd_done_tag;
   logic                     cmd_done_dropped;
   tag_t                     ctx_rd_tag;
+  logic [LinkDataWidth-1:0] link_data;
+  logic [LinkKeepWidth-1:0] link_keep;
+  logic                     link_last;
+  logic                     link_valid;
   // verilator lint_on UNUSEDSIGNAL
   logic                     dout_seg_ready;
   logic                     dout_beat_ready;
   logic                     ctx_rd_valid;
   logic                     ctx_rsp_valid;
-  logic [LinkDataWidth-1:0] link_data;
-  logic [LinkKeepWidth-1:0] link_keep;
-  logic                     link_last;
-  logic                     link_valid;
 
   // UNIT
   mo_tx #(
@@ -71,7 +76,11 @@ module mo_fv_tx_bytes
       .dout_beat_valid_i (dout_beat_valid_i),
       .dout_beat_ready_o (dout_beat_ready),
       .dout_beat_i       (dout_beat_i),
-      .aborting_i        (aborting_i),
+      .tm_req_valid_i    (tm_req_valid_i),
+      .tm_req_ready_o    (tm_req_ready),
+      .tm_req_i          (tm_req_i),
+      .cmd_hold_i        (cmd_hold_i),
+      .cmd_drop_i        (cmd_drop_i),
       .cmd_sent_valid_o  (cmd_sent_valid),
       .cmd_sent_tag_o    (cmd_sent_tag),
       .cmd_done_valid_o  (cmd_done_valid),
@@ -117,32 +126,47 @@ module mo_fv_tx_bytes
 
   assign ctx_rsp_valid = ctx_pipe_q[1];
 
+  // TASK MANAGEMENT REQUESTS
+  logic    tm_wait_q;
+  tm_req_t tm_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_wait_q <= 1'b0;
+    end else begin
+      tm_wait_q <= tm_req_valid_i && !tm_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tm_held_q <= tm_req_i;
+  end
+
+  always_comb begin
+    if (rst_ni && tm_wait_q) begin
+      assume (tm_req_valid_i && tm_req_i == tm_held_q);
+    end
+  end
+
   // SEGMENT CHANNEL
   // The RTT engine holds a segment and a beat until taken, and gives each taken
-  // segment exactly ceil(length / 8) beats with last on the final one, as mo_tx
-  // checks in simulation with dout_last_count_a.
-  logic             seg_wait_q;
-  logic             beat_wait_q;
-  dout_seg_t        seg_held_q;
-  dout_beat_t       beat_held_q;
-  len_t             beats_left_q;
-  logic             seg_fire;
-  logic             beat_fire;
-  logic             watch_seg;
-  logic       [1:0] seg_count_q;  // segments taken that hold the watched byte
+  // segment exactly ceil(length / 8) beats with last on the final one.
+  logic       seg_wait_q;
+  logic       beat_wait_q;
+  dout_seg_t  seg_held_q;
+  dout_beat_t beat_held_q;
+  len_t       beats_left_q;
+  logic       seg_fire;
+  logic       beat_fire;
 
-  assign seg_fire = dout_seg_valid_i && dout_seg_ready;
+  assign seg_fire  = dout_seg_valid_i && dout_seg_ready;
   assign beat_fire = dout_beat_valid_i && dout_beat_ready;
-  assign watch_seg = seg_fire && dout_seg_i.tag == tag_t'(watch_q)
-                  && dout_seg_i.offset <= watch_offset_q
-                  && {1'b0, watch_offset_q} < {1'b0, dout_seg_i.offset} + {1'b0, dout_seg_i.length};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seg_wait_q   <= 1'b0;
       beat_wait_q  <= 1'b0;
       beats_left_q <= '0;
-      seg_count_q  <= '0;
     end else begin
       seg_wait_q  <= dout_seg_valid_i && !dout_seg_ready;
       beat_wait_q <= dout_beat_valid_i && !dout_beat_ready;
@@ -150,9 +174,6 @@ module mo_fv_tx_bytes
         beats_left_q <= (dout_seg_i.length + len_t'(7)) >> 3;
       end else if (beat_fire) begin
         beats_left_q <= beats_left_q - 1'b1;
-      end
-      if (watch_seg && seg_count_q != 2'd3) begin
-        seg_count_q <= seg_count_q + 1'b1;
       end
     end
   end
@@ -180,58 +201,82 @@ module mo_fv_tx_bytes
     end
   end
 
-  // LINK MONITOR
-  // Each packet's header gives type, tag, length and offset, and data beat k lane j
-  // then carries byte offset + 8k + j when its keep bit is set.
-  logic                      link_fire;
-  logic [BeatCountWidth-1:0] beat_q;
-  logic [               5:0] type_q;
-  tag_t                      tag_q;
-  len_t                      seg_len_q;
-  len_t                      seg_off_q;
-  logic                      watch_packet;
-  len_t                      rel;
-  logic [BeatCountWidth-1:0] data_beat;
-  logic                      watch_beat;
-  logic                      watch_sent;
-  len_t                      seg_beats;
-  logic [               1:0] sent_count_q;
+  // TAKEN SEGMENT
+  // The last segment taken, and whether it holds the watched byte
+  dout_seg_t seg_q;
+  logic      seg_watch;
+  len_t      seg_beats;
+  len_t      watch_beat;
 
-  assign link_fire = link_valid && link_tx_ready_i;
-  assign watch_packet = (type_q == UpiuDataOut) && tag_q == tag_t'(watch_q);
-  assign rel = watch_offset_q - seg_off_q;
-  assign data_beat = beat_q - BeatCountWidth'(HeaderBeats);
-  assign watch_beat   = link_fire && watch_packet && beat_q >= BeatCountWidth'(HeaderBeats)
-                      && rel[LenWidth-1:3] == len_t'(data_beat);
-  assign watch_sent = watch_beat && link_keep[rel[2:0]];
-  assign seg_beats = (seg_len_q + len_t'(7)) >> 3;
+  always_ff @(posedge clk_i) begin
+    if (seg_fire) begin
+      seg_q <= dout_seg_i;
+    end
+  end
+
+  assign seg_watch = seg_q.tag == tag_t'(watch_q) && seg_q.offset <= watch_offset_q
+                  && {1'b0, watch_offset_q} < {1'b0, seg_q.offset} + {1'b0, seg_q.length};
+
+  assign seg_beats  = (seg_q.length + len_t'(7)) >> 3;
+  assign watch_beat = (watch_offset_q - seg_q.offset) >> 3;
+
+  // OUTPUT MONITOR
+  // Beats are counted as they enter the output register slice, which mo_fv_skid_order
+  // proves passes every beat on once, in order and unchanged. Each packet's header
+  // gives type, tag, length and offset, and data beat k lane j then carries byte
+  // offset + 8k + j when its keep bit is set.
+  logic                     push_fire;
+  link_beat_t               push_beat;
+  beat_count_t              beat_q;
+  logic        [       5:0] type_q;
+  tag_t                     tag_q;
+  len_t                     len_q;
+  len_t                     off_q;
+  len_t                     rel;
+  beat_count_t              data_beat;
+  logic                     watch_sent;
+  len_t                     len_beats;
+  logic        [       1:0] owed_q;  // segments taken holding the watched byte, less sends
+
+  assign push_fire = u_tx.push_fire;
+  assign push_beat = u_tx.push_beat.beat;
+  assign rel = watch_offset_q - off_q;
+  assign data_beat = beat_q - beat_count_t'(HeaderBeats);
+  assign len_beats = (len_q + len_t'(7)) >> 3;
+  assign watch_sent = push_fire && type_q == UpiuDataOut && tag_q == tag_t'(watch_q)
+                   && beat_q >= beat_count_t'(HeaderBeats) && rel[LenWidth-1:3] == len_t'(data_beat)
+                   && push_beat.keep[rel[2:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-    end else if (link_fire) begin
-      beat_q <= link_last ? '0 : beat_q + 1'b1;
+    end else if (push_fire) begin
+      beat_q <= push_beat.last ? '0 : beat_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (link_fire && beat_q == 16'd0) begin
-      type_q <= link_data[5:0];
-      tag_q  <= link_data[31:24];
+    if (push_fire && beat_q == 16'd0) begin
+      type_q <= push_beat.data[5:0];
+      tag_q  <= push_beat.data[31:24];
     end
-    if (link_fire && beat_q == 16'd1) begin
-      seg_len_q <= link_data[31:0];
+    if (push_fire && beat_q == 16'd1) begin
+      len_q <= push_beat.data[31:0];
     end
-    if (link_fire && beat_q == 16'd2) begin
-      seg_off_q <= link_data[31:0];
+    if (push_fire && beat_q == 16'd2) begin
+      off_q <= push_beat.data[31:0];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_count_q <= '0;
-    end else if (watch_sent && sent_count_q != 2'd3) begin
-      sent_count_q <= sent_count_q + 1'b1;
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + 2'(seg_fire && dout_seg_i.tag == tag_t'(watch_q)
+                            && dout_seg_i.offset <= watch_offset_q
+                            && {1'b0, watch_offset_q}
+                               < {1'b0, dout_seg_i.offset} + {1'b0, dout_seg_i.length})
+                - 2'(watch_sent);
     end
   end
 
@@ -240,19 +285,78 @@ module mo_fv_tx_bytes
     if (rst_ni) begin
       // The watched byte leaves once for every segment taken that holds it
       if (watch_sent) begin
-        byte_per_segment : assert (sent_count_q < seg_count_q);
+        byte_per_segment : assert (owed_q != '0);
       end
       if (beat_fire) begin
         beat_after_segment : assert (beats_left_q != '0);
       end
       // A Data Out packet carries exactly its declared length
-      if (link_fire && beat_q >= 16'(HeaderBeats) && type_q == UpiuDataOut) begin
+      if (push_fire && beat_q >= 16'(HeaderBeats) && type_q == UpiuDataOut) begin
         dout_length :
-        assert (
-            32'(data_beat) < seg_beats
-            && link_last == (32'(data_beat) + 1 == seg_beats)
-            && link_keep == (link_last && seg_len_q[2:0] != '0 ? ~(8'hff << seg_len_q[2:0]) : 8'hff));
+        assert (32'(data_beat) < len_beats
+                && push_beat.last == (32'(data_beat) + 1 == len_beats)
+                && push_beat.keep == (push_beat.last && len_q[2:0] != '0
+                                      ? ~(8'hff << len_q[2:0]) : 8'hff));
       end
+    end
+  end
+
+  // INVARIANTS
+  // These tie the monitor and the channel counters to the packet state of the builder,
+  // so the induction starts only from states that reset can reach.
+  logic       in_dout_header;
+  logic       in_cmd_header;
+  logic       in_data;
+  upiu_hdr_t  hdr;
+  logic [7:0] keep_last;
+
+  assign in_dout_header = u_tx.state_q == 2'd1 && u_tx.is_dout_q;
+  assign in_cmd_header = u_tx.state_q == 2'd1 && !u_tx.is_dout_q;
+  assign in_data = u_tx.state_q == 2'd2;
+  assign hdr = u_tx.hdr_q;
+  assign keep_last = (seg_q.length[2:0] == '0) ? 8'hff : ~(8'hff << seg_q.length[2:0]);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      state_known : assert (u_tx.state_q != 2'd3);
+      if (u_tx.state_q == 2'd0) begin
+        idle_clear : assert (beat_q == '0 && beats_left_q == '0 && owed_q == '0);
+      end
+      if (u_tx.state_q == 2'd1) begin
+        header_beat : assert (beat_q == beat_count_t'(u_tx.beat_q));
+        if (u_tx.beat_q != '0) begin
+          header_type : assert (type_q == hdr.upiu_type && tag_q == hdr.task_tag);
+        end
+      end
+      if (in_cmd_header) begin
+        cmd_header : assert (hdr.upiu_type != UpiuDataOut && beats_left_q == '0 && owed_q == '0);
+      end
+      if (in_dout_header) begin
+        dout_header :
+        assert (hdr.upiu_type == UpiuDataOut && hdr.task_tag == seg_q.tag
+                && hdr.seg_len == seg_q.length && hdr.word2 == seg_q.offset
+                && beats_left_q == seg_beats && u_tx.keep_last_q == keep_last
+                && owed_q == 2'(seg_watch));
+        if (u_tx.beat_q >= 2'd2) begin
+          dout_header_len : assert (len_q == seg_q.length);
+        end
+        if (u_tx.beat_q == 2'd3) begin
+          dout_header_off : assert (off_q == seg_q.offset);
+        end
+      end
+      if (in_data) begin
+        data_segment :
+        assert (u_tx.is_dout_q && beat_q >= beat_count_t'(HeaderBeats)
+                && type_q == UpiuDataOut && tag_q == seg_q.tag
+                && len_q == seg_q.length && off_q == seg_q.offset
+                && 32'(data_beat) < seg_beats && beats_left_q == seg_beats - 32'(data_beat)
+                && u_tx.keep_last_q == keep_last
+                && owed_q == 2'(seg_watch && watch_beat >= 32'(data_beat)));
+      end
+      segment_size :
+      assert (!(in_dout_header || in_data) || (seg_q.length != '0
+              && seg_q.length <= len_t'(65536)
+              && {1'b0, seg_q.offset} + {1'b0, seg_q.length} <= {1'b0, MaxTransferBytes}));
     end
   end
 
@@ -260,7 +364,7 @@ module mo_fv_tx_bytes
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover_sent : cover (watch_sent);
-      cover_sent_later : cover (watch_sent && data_beat != '0 && seg_off_q != '0);
+      cover_sent_later : cover (watch_sent && data_beat != '0 && off_q != '0);
     end
   end
 

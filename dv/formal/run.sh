@@ -20,8 +20,10 @@ jobs=(
   "seg_fetch cover PASS"
   "seg_offer prove PASS"
   "seg_offer cover PASS"
-  "tx_bytes bmc PASS"
+  "tx_bytes prove PASS"
   "tx_bytes cover PASS"
+  "skid_order prove PASS"
+  "skid_order cover PASS"
   "cpl_once bmc PASS"
   "cpl_once cover PASS"
 )

@@ -14,7 +14,7 @@ cover: smtbmc yices
 [script]
 read_slang -D SYNTHESIS --top mo_fv_tag_live \
   mo_pkg.sv mo_fifo.sv mo_skid.sv mo_rr_arb.sv mo_ram_pkg.sv mo_ram_sp.sv \
-  mo_tag.sv mo_tm.sv mo_tm_retire.sv mo_fv_tag_live.sv
+  mo_tag.sv mo_tm.sv mo_tm_retire.sv mo_fv_tm_env.sv mo_fv_tag_live.sv
 prep -top mo_fv_tag_live
 
 [files]
@@ -27,4 +27,5 @@ prep -top mo_fv_tag_live
 ../../rtl/tag/mo_tag.sv
 ../../rtl/tm/mo_tm.sv
 ../../rtl/tm/mo_tm_retire.sv
+mo_fv_tm_env.sv
 mo_fv_tag_live.sv

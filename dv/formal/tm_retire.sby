@@ -13,7 +13,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top mo_fv_tm_retire -G RetireDepth=9 \
-  mo_pkg.sv mo_rr_arb.sv mo_tm.sv mo_tm_retire.sv mo_fv_tm_retire.sv
+  mo_pkg.sv mo_rr_arb.sv mo_tm.sv mo_tm_retire.sv mo_fv_tm_env.sv mo_fv_tm_retire.sv
 prep -top mo_fv_tm_retire
 
 [files]
@@ -21,4 +21,5 @@ prep -top mo_fv_tm_retire
 ../../rtl/common/mo_rr_arb.sv
 ../../rtl/tm/mo_tm.sv
 ../../rtl/tm/mo_tm_retire.sv
+mo_fv_tm_env.sv
 mo_fv_tm_retire.sv

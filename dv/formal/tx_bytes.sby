@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 14
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
