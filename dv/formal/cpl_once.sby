@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 15
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 15
 
 [engines]
-bmc: smtbmc bitwuzla
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
@@ -17,6 +17,8 @@ read_slang -D SYNTHESIS --top mo_fv_cpl_once \
   mo_pkg.sv mo_ram_pkg.sv mo_fifo.sv mo_rr_arb.sv mo_ram_2p.sv mo_ram_tp_macro.sv \
   mo_cpl.sv mo_cpl_coal.sv mo_cpl_list.sv mo_fv_cpl_once.sv
 prep -top mo_fv_cpl_once
+memory_map
+opt_clean
 
 [files]
 ../../rtl/pkg/mo_pkg.sv

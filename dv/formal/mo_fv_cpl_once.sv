@@ -18,6 +18,11 @@ module mo_fv_cpl_once
     input logic    answer_valid_i,
     input answer_t answer_i,
 
+    // Task management entries and event interrupts
+    input logic    tm_cpl_valid_i,
+    input tm_cpl_t tm_cpl_i,
+    input logic    event_irq_i,
+
     // Completion writer inputs
     input glb_cfg_t                 glb_cfg_i,
     input sq_cfg_t  [NumQueues-1:0] sq_cfg_i,
@@ -43,6 +48,7 @@ module mo_fv_cpl_once
   err_ev_t                     err;
   // verilator lint_on UNUSEDSIGNAL
   logic                        retire_ready;
+  logic                        tm_cpl_ready;
   logic                        cpl_wr_valid;
   cpl_wr_req_t                 cpl_wr;
   logic                        free_valid;
@@ -65,6 +71,10 @@ module mo_fv_cpl_once
       .retire_valid_i (retire_valid_i),
       .retire_ready_o (retire_ready),
       .retire_i       (retire_i),
+      .tm_cpl_valid_i (tm_cpl_valid_i),
+      .tm_cpl_ready_o (tm_cpl_ready),
+      .tm_cpl_i       (tm_cpl_i),
+      .event_irq_i    (event_irq_i),
       .cpl_wr_valid_o (cpl_wr_valid),
       .cpl_wr_ready_i (cpl_wr_ready_i),
       .cpl_wr_o       (cpl_wr),
@@ -107,7 +117,7 @@ module mo_fv_cpl_once
 
   // ENVIRONMENT
   // Recovery offers a record only for a tag whose last record was freed, as
-  // mo_fv_one_cpl proves, and holds it until taken. Only the watched tag has bit 0
+  // mo_fv_tm_retire proves, and holds it until taken. Only the watched tag has bit 0
   // of its command identifier set, so an entry with that bit belongs to it.
   logic    [   NumTags-1:0] taken_q;
   logic                     retire_wait_q;
@@ -138,6 +148,28 @@ module mo_fv_cpl_once
 
   always_ff @(posedge clk_i) begin
     retire_held_q <= retire_i;
+  end
+
+  // Recovery holds a task management entry until taken.
+  logic    tm_wait_q;
+  tm_cpl_t tm_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_wait_q <= 1'b0;
+    end else begin
+      tm_wait_q <= tm_cpl_valid_i && !tm_cpl_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tm_held_q <= tm_cpl_i;
+  end
+
+  always_comb begin
+    if (rst_ni && tm_wait_q) begin
+      assume (tm_cpl_valid_i && tm_cpl_i == tm_held_q);
+    end
   end
 
   always_comb begin
@@ -174,12 +206,14 @@ module mo_fv_cpl_once
   logic                  acked_q;
   logic [CountWidth-1:0] ahead_q;  // acknowledgements due before the watched entry
   logic                  watch_pick;
+  cpl_entry_t            write_entry;
   logic                  watch_write;
   logic                  watch_ack;
   logic                  watch_free;
 
   assign watch_pick  = retire_fire && retire_i.tag == tag_t'(watch_q);
-  assign watch_write = write_fire && cpl_wr.data[0];
+  assign write_entry = cpl_wr.data;
+  assign watch_write = write_fire && write_entry.kind == CplCommand && write_entry.cmd_id[0];
   assign watch_ack   = cpl_ack_valid_i && written_q && !acked_q && ahead_q == '0;
   assign watch_free  = free_fire && free_tag == tag_t'(watch_q);
 
@@ -222,6 +256,196 @@ module mo_fv_cpl_once
       end
       if (watch_free) begin
         free_after_ack : assert (written_q && acked_q);
+      end
+    end
+  end
+
+  // INVARIANTS
+  // These place every taken tag in exactly one stage of the writer and follow the
+  // watched entry through the write and acknowledgement order, so the induction
+  // starts only from states that reset can reach.
+  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned FlightRing = FlightDepth - 1;
+  localparam int unsigned ListLength = NumTags;
+
+  typedef struct packed {
+    qid_t      sq_id;
+    cmd_id_t   cmd_id;
+    ans_src_e  source;
+    err_code_e error;
+  } info_t;
+
+  // Flight queue in order, oldest first
+  tag_t                  flight_tag    [FlightDepth];
+  logic [           3:0] flight_count;
+  logic [           1:0] out_count;
+  cpl_entry_t            out_entry     [2];
+  info_t                 info_rd;
+  tag_idx_t              list_node     [NumQueues][ListLength];
+  int unsigned           occurrences   [NumTags];
+
+  assign flight_count = u_cpl.u_flight.count_q;
+  assign out_count    = u_cpl.u_out.count_q;
+  assign out_entry[0] = u_cpl.u_out.out_data_q.data;
+  assign out_entry[1] = u_cpl.u_out.gen_ring.ring_q[0].data;
+  assign info_rd      = u_cpl.u_info.gen_flops.rd_data_q;
+
+  always_comb begin
+    int unsigned slot;
+    flight_tag[0] = u_cpl.u_flight.out_data_q.tag;
+    for (int unsigned k = 1; k < FlightDepth; k++) begin
+      slot = 32'(u_cpl.u_flight.gen_ring.rd_ptr_q) + k - 1;
+      if (slot >= FlightRing) begin
+        slot = slot - FlightRing;
+      end
+      flight_tag[k] = u_cpl.u_flight.gen_ring.ring_q[slot[2:0]].tag;
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_list
+    assign list_node[q][0] = u_cpl.u_list.head_q[q];
+    for (genvar k = 1; k < ListLength; k++) begin : gen_node
+      assign list_node[q][k] = u_cpl.u_list.next_q[list_node[q][k-1]];
+    end
+  end
+
+  localparam int unsigned NumPlaces = 3 + NumQueues * ListLength + FlightDepth;
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_place
+    logic [NumPlaces-1:0] here;
+
+    assign here[0] = u_cpl.pick_valid_q && u_cpl.pick_q.tag == tag_t'(t);
+    assign here[1] = u_cpl.link_valid_q && u_cpl.link_tag_q == tag_idx_t'(t);
+    assign here[2] = u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(t);
+    for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
+      for (genvar k = 0; k < ListLength; k++) begin : gen_node
+        assign here[3+q*ListLength+k] = k < 32'(u_cpl.u_list.count_q[q])
+                                      && list_node[q][k] == tag_idx_t'(t);
+      end
+    end
+    for (genvar k = 0; k < FlightDepth; k++) begin : gen_flight
+      assign here[3+NumQueues*ListLength+k] = k < 32'(flight_count) && flight_tag[k] == tag_t'(t);
+    end
+
+    assign occurrences[t] = $countones(here);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // Queue occupancy
+      flight_fifo :
+      assert (flight_count <= 4'(FlightDepth)
+              && flight_count == 4'(u_cpl.u_flight.gen_ring.ring_count_q)
+                                 + 4'(u_cpl.u_flight.out_valid_q)
+              && u_cpl.u_flight.out_valid_q == (flight_count != '0)
+              && u_cpl.u_flight.gen_ring.rd_ptr_q < 3'(FlightRing)
+              && u_cpl.u_flight.gen_ring.wr_ptr_q < 3'(FlightRing)
+              && 32'(u_cpl.u_flight.gen_ring.wr_ptr_q)
+                 == (32'(u_cpl.u_flight.gen_ring.rd_ptr_q)
+                     + 32'(u_cpl.u_flight.gen_ring.ring_count_q)) % FlightRing);
+      out_fifo :
+      assert (out_count == 2'(u_cpl.u_out.gen_ring.ring_count_q) + 2'(u_cpl.u_out.out_valid_q)
+              && u_cpl.u_out.out_valid_q == (out_count != '0)
+              && u_cpl.u_out.gen_ring.rd_ptr_q == '0 && u_cpl.u_out.gen_ring.wr_ptr_q == '0);
+      stage_room :
+      assert (32'(out_count) + 32'(u_cpl.c_valid_q) + 32'(u_cpl.pop_q) <= 2
+              && 32'(flight_count) + 32'(u_cpl.pop_q) <= FlightDepth);
+      flight_split :
+      assert (32'(writes_q) + 32'(out_count) + 32'(u_cpl.c_valid_q) == 32'(flight_count));
+      if (u_cpl.pop_q) begin
+        pop_select : assert (u_cpl.sel_hot_q == (NumQueues'(1) << u_cpl.sel_q));
+      end
+
+      if (u_cpl.pick_valid_q) begin
+        pick_tag_range :
+        assert (32'(u_cpl.pick_q.tag) < NumTags && 32'(u_cpl.pick_q.sq_id) < NumQueues
+                && u_cpl.pick_q.cmd_id[0] == (u_cpl.pick_q.tag == tag_t'(watch_q)));
+      end
+      if (u_cpl.ack_valid_q) begin
+        ack_tag_range : assert (32'(u_cpl.ack_q.tag) < NumTags);
+      end
+      if (u_cpl.link_valid_q) begin
+        link_info :
+        assert (info_t'(u_cpl.u_info.gen_flops.mem_q[u_cpl.link_tag_q]).cmd_id[0]
+                == (u_cpl.link_tag_q == watch_q));
+      end
+
+      // Entries waiting to be written, in flight order
+      if (u_cpl.c_valid_q) begin
+        build_entry : assert (info_rd.cmd_id[0] == (flight_tag[flight_count-1] == tag_t'(watch_q)));
+      end
+
+      // Watched tag
+      watch_taken :
+      assert (picked_q == taken_q[watch_q] && (!acked_q || written_q) && (picked_q || acked_q == written_q));
+      if (written_q && !acked_q && picked_q) begin
+        watch_written :
+        assert (ahead_q < writes_q && flight_tag[ahead_q[2:0]] == tag_t'(watch_q));
+      end
+      if (u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(watch_q)) begin
+        watch_acked : assert (picked_q && written_q && acked_q);
+      end
+      if (picked_q && acked_q) begin
+        watch_freeing : assert (u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(watch_q));
+      end
+      writes_range : assert (32'(writes_q) <= FlightDepth);
+    end
+  end
+
+  // Every taken tag sits in exactly one stage
+  for (genvar t = 0; t < NumTags; t++) begin : gen_tag_check
+    always_comb begin
+      if (rst_ni) begin
+        tag_placed : assert (occurrences[t] == 32'(taken_q[t]));
+      end
+    end
+  end
+
+  // Flight queue entries, with the watched one at its place in the write order
+  for (genvar k = 0; k < FlightDepth; k++) begin : gen_flight_check
+    always_comb begin
+      if (rst_ni && k < 32'(flight_count)) begin
+        flight_tag_range : assert (32'(flight_tag[k]) < NumTags);
+        if (flight_tag[k] == tag_t'(watch_q)) begin
+          watch_flight :
+          assert (k < 32'(writes_q) ? written_q && !acked_q && 32'(ahead_q) == k : !written_q);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : gen_out_check
+    always_comb begin
+      if (rst_ni && i < 32'(out_count)) begin
+        out_entry_owner :
+        assert (out_entry[i].kind == CplCommand
+                && out_entry[i].cmd_id[0] == (flight_tag[32'(writes_q)+i] == tag_t'(watch_q)));
+      end
+    end
+  end
+
+  // Pending lists hold their count of distinct nodes, ending at the tail
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_list_check
+    always_comb begin
+      if (rst_ni) begin
+        list_count : assert (32'(u_cpl.u_list.count_q[q]) <= ListLength);
+        if (u_cpl.u_list.count_q[q] != '0) begin
+          list_tail :
+          assert (list_node[q][32'(u_cpl.u_list.count_q[q])-1] == u_cpl.u_list.tail_q[q]);
+        end
+        if (u_cpl.eligible_q[q]) begin
+          list_eligible : assert (u_cpl.u_list.count_q[q] != '0);
+        end
+      end
+    end
+
+    for (genvar k = 0; k < ListLength; k++) begin : gen_node_check
+      always_comb begin
+        if (rst_ni && k < 32'(u_cpl.u_list.count_q[q])) begin
+          list_info :
+          assert (info_t'(u_cpl.u_info.gen_flops.mem_q[list_node[q][k]]).cmd_id[0]
+                  == (list_node[q][k] == watch_q));
+        end
       end
     end
   end

@@ -24,7 +24,7 @@ jobs=(
   "tx_bytes cover PASS"
   "skid_order prove PASS"
   "skid_order cover PASS"
-  "cpl_once bmc PASS"
+  "cpl_once prove PASS"
   "cpl_once cover PASS"
 )
 
