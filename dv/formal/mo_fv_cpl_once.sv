@@ -201,15 +201,15 @@ module mo_fv_cpl_once
   end
 
   // WATCHED TAG
-  logic                  picked_q;
-  logic                  written_q;
-  logic                  acked_q;
-  logic [CountWidth-1:0] ahead_q;  // acknowledgements due before the watched entry
-  logic                  watch_pick;
-  cpl_entry_t            write_entry;
-  logic                  watch_write;
-  logic                  watch_ack;
-  logic                  watch_free;
+  logic                        picked_q;
+  logic                        written_q;
+  logic                        acked_q;
+  logic       [CountWidth-1:0] ahead_q;  // acknowledgements due before the watched entry
+  logic                        watch_pick;
+  cpl_entry_t                  write_entry;
+  logic                        watch_write;
+  logic                        watch_ack;
+  logic                        watch_free;
 
   assign watch_pick  = retire_fire && retire_i.tag == tag_t'(watch_q);
   assign write_entry = cpl_wr.data;
@@ -276,19 +276,24 @@ module mo_fv_cpl_once
   } info_t;
 
   // Flight queue in order, oldest first
-  tag_t                  flight_tag    [FlightDepth];
-  logic [           3:0] flight_count;
-  logic [           1:0] out_count;
-  cpl_entry_t            out_entry     [2];
-  info_t                 info_rd;
-  tag_idx_t              list_node     [NumQueues][ListLength];
-  int unsigned           occurrences   [NumTags];
+  tag_t              flight_tag   [FlightDepth];
+  logic        [3:0] flight_count;
+  logic        [1:0] out_count;
+  cpl_entry_t        out_entry    [          2];
+  info_t             info_rd;
+  info_t             info_word    [    NumTags];
+  tag_idx_t          list_node    [  NumQueues] [ListLength];
+  int unsigned       occurrences  [    NumTags];
 
   assign flight_count = u_cpl.u_flight.count_q;
   assign out_count    = u_cpl.u_out.count_q;
   assign out_entry[0] = u_cpl.u_out.out_data_q.data;
   assign out_entry[1] = u_cpl.u_out.gen_ring.ring_q[0].data;
   assign info_rd      = u_cpl.u_info.gen_flops.rd_data_q;
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_info
+    assign info_word[t] = u_cpl.u_info.gen_flops.mem_q[t];
+  end
 
   always_comb begin
     int unsigned slot;
@@ -365,9 +370,7 @@ module mo_fv_cpl_once
         ack_tag_range : assert (32'(u_cpl.ack_q.tag) < NumTags);
       end
       if (u_cpl.link_valid_q) begin
-        link_info :
-        assert (info_t'(u_cpl.u_info.gen_flops.mem_q[u_cpl.link_tag_q]).cmd_id[0]
-                == (u_cpl.link_tag_q == watch_q));
+        link_info : assert (info_word[u_cpl.link_tag_q].cmd_id[0] == (u_cpl.link_tag_q == watch_q));
       end
 
       // Entries waiting to be written, in flight order
@@ -379,8 +382,7 @@ module mo_fv_cpl_once
       watch_taken :
       assert (picked_q == taken_q[watch_q] && (!acked_q || written_q) && (picked_q || acked_q == written_q));
       if (written_q && !acked_q && picked_q) begin
-        watch_written :
-        assert (ahead_q < writes_q && flight_tag[ahead_q[2:0]] == tag_t'(watch_q));
+        watch_written : assert (ahead_q < writes_q && flight_tag[ahead_q[2:0]] == tag_t'(watch_q));
       end
       if (u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(watch_q)) begin
         watch_acked : assert (picked_q && written_q && acked_q);
@@ -442,9 +444,7 @@ module mo_fv_cpl_once
     for (genvar k = 0; k < ListLength; k++) begin : gen_node_check
       always_comb begin
         if (rst_ni && k < 32'(u_cpl.u_list.count_q[q])) begin
-          list_info :
-          assert (info_t'(u_cpl.u_info.gen_flops.mem_q[list_node[q][k]]).cmd_id[0]
-                  == (list_node[q][k] == watch_q));
+          list_info : assert (info_word[list_node[q][k]].cmd_id[0] == (list_node[q][k] == watch_q));
         end
       end
     end

@@ -36,9 +36,23 @@ module mo_fv_props
     input logic [LinkKeepWidth-1:0] link_keep_i,
     input logic                     link_last_i,
     input logic                     link_valid_i,
-    input logic                     link_ready_i
+    input logic                     link_ready_i,
+
+    input glb_cfg_t                             glb_cfg_i,
+    input tm_slot_req_t    [Cfg.NumTmSlots-1:0] tm_slot_req_i,
+    input logic            [Cfg.NumTmSlots-1:0] tm_doorbell_i,
+    input tm_slot_status_t [Cfg.NumTmSlots-1:0] tm_status_i,
+    input logic                                 tm_req_valid_i,
+    input logic                                 tm_req_ready_i,
+    input tm_req_t                              tm_req_i,
+    input logic                                 tm_cpl_valid_i,
+    input logic                                 tm_cpl_ready_i,
+    input tm_cpl_t                              tm_cpl_i,
+    input logic                                 grant_lost_valid_i,
+    input tag_t                                 grant_lost_tag_i
 );
 
+  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
   // Two cycles per pick of every other tag, plus the picker and record stages
   localparam int unsigned RetireDepth = 2 * NumTags + 1;
@@ -47,6 +61,12 @@ module mo_fv_props
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
   typedef logic [KeyWidth-1:0] key_t;
+
+  // Entry writes in order, each marked as a command entry or another kind
+  typedef struct packed {
+    logic command;
+    key_t key;
+  } order_t;
 
   default clocking @(posedge clk_i);
   endclocking
@@ -121,14 +141,17 @@ module mo_fv_props
   // ENTRY WRITES AND ACKNOWLEDGEMENTS
   cpl_entry_t  write_entry;
   key_t        write_key;
-  key_t        write_order_q[    $];
-  int unsigned acked_q      [key_t];
+  order_t      write_order_q [    $];
+  int unsigned acked_q       [key_t];
   logic        write_owned;
   logic        free_acked;
   tag_idx_t    write_idx;
 
-  assign write_entry = cpl_wr_i.data;
-  assign write_key   = {write_entry.sq_id, write_entry.cmd_id};
+  logic        write_command;
+
+  assign write_entry   = cpl_wr_i.data;
+  assign write_key     = {write_entry.sq_id, write_entry.cmd_id};
+  assign write_command = write_fire && write_entry.kind == CplCommand;
 
   always_comb begin
     write_owned = 1'b0;
@@ -151,11 +174,13 @@ module mo_fv_props
       acked_q.delete();
     end else begin
       if (write_fire) begin
-        write_order_q.push_back(write_key);
+        write_order_q.push_back('{command: write_entry.kind == CplCommand, key: write_key});
       end
       if (cpl_ack_valid_i && write_order_q.size() != 0) begin
-        acked_q[write_order_q[0]] = acked_q.exists(write_order_q[0]) ?
-            acked_q[write_order_q[0]] + 1 : 1;
+        if (write_order_q[0].command) begin
+          acked_q[write_order_q[0].key] = acked_q.exists(write_order_q[0].key) ?
+              acked_q[write_order_q[0].key] + 1 : 1;
+        end
         void'(write_order_q.pop_front());
       end
       if (free_valid_i && free_acked) begin
@@ -176,7 +201,7 @@ module mo_fv_props
       if (cmd_done_valid_i) begin
         pending_q[tag_idx_t'(cmd_done_tag_i)] <= 1'b0;
       end
-      if (write_fire && write_owned) begin
+      if (write_command && write_owned) begin
         written_q[write_idx] <= 1'b1;
       end
       if (free_valid_i) begin
@@ -234,6 +259,15 @@ module mo_fv_props
                                       ? ~(8'hff << seg_len_q[2:0]) : 8'hff));
 
   // ONE COMPLETION PER DESCRIPTOR
+  logic slot_busy;
+
+  always_comb begin
+    slot_busy = 1'b0;
+    for (int unsigned s = 0; s < NumTmSlots; s++) begin
+      slot_busy = slot_busy || tm_status_i[s].busy;
+    end
+  end
+
   // The DMA raises no busy bit and the receive parser no grant for an answered tag.
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
     logic                 waiting;
@@ -247,8 +281,11 @@ module mo_fv_props
     assert property (taken_q[t] |-> !dma_busy_i[t]);
 
     // RETIRE WITHIN A DEPTH OF THE ANSWER
+    // A tag in a slot's scope waits for that slot's result, so the count starts only
+    // once no slot is busy.
     assign waiting = live_i[t] && answered_i[t] && !dma_busy_i[t] && !grant_held_i[t]
-                  && !pending_q[t] && !taken_q[t] && !(retire_valid_i && retire_idx == tag_idx_t'(t));
+                  && !pending_q[t] && !taken_q[t] && !slot_busy
+                  && !(retire_valid_i && retire_idx == tag_idx_t'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -269,9 +306,27 @@ module mo_fv_props
   retire_drained_a :
   assert property (retire_fire |-> !taken_q[retire_idx] && !dma_busy_i[retire_idx]);
   write_owned_a :
-  assert property (write_fire |-> write_owned);
+  assert property (write_command |-> write_owned);
   ack_expected_a :
   assert property (cpl_ack_valid_i |-> write_order_q.size() != 0);
+  tm_cpl_hold_a :
+  assert property (tm_cpl_valid_i && !tm_cpl_ready_i |=> tm_cpl_valid_i && $stable(tm_cpl_i));
+
+  // TASK MANAGEMENT INPUTS OF RECOVERY
+  tm_req_hold_a :
+  assert property (tm_req_valid_i && !tm_req_ready_i |=> tm_req_valid_i && $stable(tm_req_i));
+  esc_doorbell_a :
+  assert property (!tm_doorbell_i[EscSlot]);
+  grant_lost_range_a :
+  assert property (grant_lost_valid_i |-> 32'(grant_lost_tag_i) < NumTags);
+  timer_range_a :
+  assert property (out_of_reset_q |-> glb_cfg_i.tick_cycles >= 16'd256 && glb_cfg_i.tm_timeout != '0);
+
+  for (genvar s = 0; s < NumTmSlots; s++) begin : gen_slot
+    slot_req_stable_a :
+    assert property (out_of_reset_q && tm_status_i[s].busy |-> $stable(tm_slot_req_i[s]));
+  end
+
   free_after_ack_a :
   assert property (free_valid_i |-> written_q[free_idx] && free_acked);
 
@@ -280,31 +335,43 @@ endmodule
 bind mo_ufshc mo_fv_props #(
     .Cfg(Cfg)
 ) u_fv_props (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .alloc_fire_i    (alloc_fire),
-    .alloc_i         (alloc),
-    .live_i          (tag_live),
-    .answered_i      (tag_answered),
-    .dma_busy_i      (dma_busy),
-    .grant_held_i    (grant_held),
-    .cmd_done_valid_i(cmd_done_valid),
-    .cmd_done_tag_i  (cmd_done_tag),
-    .grant_valid_i   (grant_valid),
-    .grant_ready_i   (grant_ready),
-    .grant_i         (grant),
-    .retire_valid_i  (retire_valid),
-    .retire_ready_i  (retire_ready),
-    .retire_i        (retire),
-    .free_valid_i    (free_valid),
-    .free_tag_i      (free_tag),
-    .cpl_wr_valid_i  (cpl_wr_valid),
-    .cpl_wr_ready_i  (cpl_wr_ready),
-    .cpl_wr_i        (cpl_wr),
-    .cpl_ack_valid_i (cpl_ack_valid),
-    .link_data_i     (link_tx_data_o),
-    .link_keep_i     (link_tx_keep_o),
-    .link_last_i     (link_tx_last_o),
-    .link_valid_i    (link_tx_valid_o),
-    .link_ready_i    (link_tx_ready_i)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .alloc_fire_i      (alloc_fire),
+    .alloc_i           (alloc),
+    .live_i            (tag_live),
+    .answered_i        (tag_answered),
+    .dma_busy_i        (dma_busy),
+    .grant_held_i      (grant_held),
+    .cmd_done_valid_i  (cmd_done_valid),
+    .cmd_done_tag_i    (cmd_done_tag),
+    .grant_valid_i     (grant_valid),
+    .grant_ready_i     (grant_ready),
+    .grant_i           (grant),
+    .retire_valid_i    (retire_valid),
+    .retire_ready_i    (retire_ready),
+    .retire_i          (retire),
+    .free_valid_i      (free_valid),
+    .free_tag_i        (free_tag),
+    .cpl_wr_valid_i    (cpl_wr_valid),
+    .cpl_wr_ready_i    (cpl_wr_ready),
+    .cpl_wr_i          (cpl_wr),
+    .cpl_ack_valid_i   (cpl_ack_valid),
+    .link_data_i       (link_tx_data_o),
+    .link_keep_i       (link_tx_keep_o),
+    .link_last_i       (link_tx_last_o),
+    .link_valid_i      (link_tx_valid_o),
+    .link_ready_i      (link_tx_ready_i),
+    .glb_cfg_i         (glb_cfg),
+    .tm_slot_req_i     (tm_slot_req),
+    .tm_doorbell_i     (tm_doorbell),
+    .tm_status_i       (tm_status),
+    .tm_req_valid_i    (tm_req_valid),
+    .tm_req_ready_i    (tm_req_ready),
+    .tm_req_i          (tm_req),
+    .tm_cpl_valid_i    (tm_cpl_valid),
+    .tm_cpl_ready_i    (tm_cpl_ready),
+    .tm_cpl_i          (tm_cpl),
+    .grant_lost_valid_i(grant_lost_valid),
+    .grant_lost_tag_i  (grant_lost_tag)
 );

@@ -54,36 +54,36 @@ module mo_fv_tag_live
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
 
-  logic                  sqe_ready;
-  logic                  alloc_valid;
-  logic                  alloc_ready;
-  logic                  alloc_fire;
-  logic                  tm_alloc_ready;
-  alloc_t                alloc;
+  logic                             sqe_ready;
+  logic                             alloc_valid;
+  logic                             alloc_ready;
+  logic                             alloc_fire;
+  logic                             tm_alloc_ready;
+  alloc_t                           alloc;
   // verilator lint_off UNUSEDSIGNAL
-  logic                  ctx_rd_ready;
-  logic                  ctx_rsp_valid;
-  ctx_t                  ctx_rsp;
-  logic                  tag_idle;
-  logic    [NumTags-1:0] answered;
-  logic    [NumTags-1:0] aborting;
-  logic    [NumTags-1:0] rtt_block;
-  logic    [NumTags-1:0] cmd_drop;
-  logic                  tm_req_valid;
-  tm_req_t               tm_req;
-  logic                  cmd_hold;
-  logic                  tm_cpl_valid;
-  tm_cpl_t               tm_cpl;
-  logic                  fatal;
-  logic                  tm_idle;
-  logic                  late;
-  logic                  err_valid;
-  err_ev_t               err;
+  logic                             ctx_rd_ready;
+  logic                             ctx_rsp_valid;
+  ctx_t                             ctx_rsp;
+  logic                             tag_idle;
+  logic            [   NumTags-1:0] answered;
+  logic            [   NumTags-1:0] aborting;
+  logic            [   NumTags-1:0] rtt_block;
+  logic            [   NumTags-1:0] cmd_drop;
+  logic                             tm_req_valid;
+  tm_req_t                          tm_req;
+  logic                             cmd_hold;
+  logic                             tm_cpl_valid;
+  tm_cpl_t                          tm_cpl;
+  logic                             fatal;
+  logic                             tm_idle;
+  logic                             late;
+  logic                             err_valid;
+  err_ev_t                          err;
   // verilator lint_on UNUSEDSIGNAL
   tm_slot_status_t [NumTmSlots-1:0] tm_status;
-  logic    [NumTags-1:0] live;
-  logic                  retire_valid;
-  retire_t               retire;
+  logic            [   NumTags-1:0] live;
+  logic                             retire_valid;
+  retire_t                          retire;
 
   assign alloc_ready = tm_alloc_ready && tables_ready_i;
   assign alloc_fire  = alloc_valid && alloc_ready;

@@ -5,20 +5,20 @@ module mo_fv_tm_env
     parameter mo_cfg_t Cfg = MoSmallCfg,
     localparam int unsigned NumTmSlots = Cfg.NumTmSlots
 ) (
-    input logic                               clk_i,
-    input logic                               rst_ni,
-    input glb_cfg_t                           glb_cfg_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input glb_cfg_t                         glb_cfg_i,
     input tm_slot_req_t    [NumTmSlots-1:0] tm_slot_req_i,
     input logic            [NumTmSlots-1:0] tm_doorbell_i,
     input tm_slot_status_t [NumTmSlots-1:0] tm_status_i,
-    input logic                               grant_lost_valid_i,
-    input tag_t                               grant_lost_tag_i
+    input logic                             grant_lost_valid_i,
+    input tag_t                             grant_lost_tag_i
 );
 
   logic                          out_of_reset_q;
-  logic                   [15:0] tick_q;
-  logic                   [14:0] cmd_timeout_q;
-  logic                   [14:0] tm_timeout_q;
+  logic         [          15:0] tick_q;
+  logic         [          14:0] cmd_timeout_q;
+  logic         [          14:0] tm_timeout_q;
   tm_slot_req_t [NumTmSlots-1:0] slot_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -30,7 +30,7 @@ module mo_fv_tm_retire
     input tag_t                        free_tag_i,
 
     // Task management
-    input glb_cfg_t                           glb_cfg_i,
+    input glb_cfg_t                          glb_cfg_i,
     input tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_i,
     input logic         [Cfg.NumTmSlots-1:0] tm_doorbell_i,
     input logic                              tm_resp_valid_i,
@@ -47,28 +47,28 @@ module mo_fv_tm_retire
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
 
-  logic                  alloc_ready;
-  logic                  alloc_fire;
-  logic    [NumTags-1:0] live;
-  logic    [NumTags-1:0] answered;
+  logic                             alloc_ready;
+  logic                             alloc_fire;
+  logic            [   NumTags-1:0] live;
+  logic            [   NumTags-1:0] answered;
   // verilator lint_off UNUSEDSIGNAL
-  logic            [    NumTags-1:0] aborting;
-  logic            [    NumTags-1:0] rtt_block;
-  logic            [    NumTags-1:0] cmd_drop;
-  logic                              tm_req_valid;
-  tm_req_t                           tm_req;
-  logic                              cmd_hold;
-  logic                              tm_cpl_valid;
-  tm_cpl_t                           tm_cpl;
-  logic                              fatal;
-  logic                              tm_idle;
-  logic                              late;
-  logic                              err_valid;
-  err_ev_t                           err;
+  logic            [   NumTags-1:0] aborting;
+  logic            [   NumTags-1:0] rtt_block;
+  logic            [   NumTags-1:0] cmd_drop;
+  logic                             tm_req_valid;
+  tm_req_t                          tm_req;
+  logic                             cmd_hold;
+  logic                             tm_cpl_valid;
+  tm_cpl_t                          tm_cpl;
+  logic                             fatal;
+  logic                             tm_idle;
+  logic                             late;
+  logic                             err_valid;
+  err_ev_t                          err;
   // verilator lint_on UNUSEDSIGNAL
   tm_slot_status_t [NumTmSlots-1:0] tm_status;
-  logic                              retire_valid;
-  retire_t                           retire;
+  logic                             retire_valid;
+  retire_t                          retire;
 
   assign alloc_fire = alloc_valid_i && alloc_ready;
 

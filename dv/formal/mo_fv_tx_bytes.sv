@@ -19,14 +19,14 @@ module mo_fv_tx_bytes
     input dout_beat_t dout_beat_i,
 
     // Commands, their context and task management
-    input logic               cmd_go_valid_i,
-    input tag_t               cmd_go_tag_i,
-    input logic               ctx_rd_ready_i,
-    input ctx_t               ctx_rsp_i,
-    input logic               tm_req_valid_i,
-    input tm_req_t            tm_req_i,
-    input logic               cmd_hold_i,
-    input logic [NumTags-1:0] cmd_drop_i,
+    input logic                  cmd_go_valid_i,
+    input tag_t                  cmd_go_tag_i,
+    input logic                  ctx_rd_ready_i,
+    input ctx_t                  ctx_rsp_i,
+    input logic                  tm_req_valid_i,
+    input tm_req_t               tm_req_i,
+    input logic                  cmd_hold_i,
+    input logic    [NumTags-1:0] cmd_drop_i,
 
     input logic link_tx_ready_i
 );
@@ -217,7 +217,7 @@ module mo_fv_tx_bytes
   assign seg_watch = seg_q.tag == tag_t'(watch_q) && seg_q.offset <= watch_offset_q
                   && {1'b0, watch_offset_q} < {1'b0, seg_q.offset} + {1'b0, seg_q.length};
 
-  assign seg_beats  = (seg_q.length + len_t'(7)) >> 3;
+  assign seg_beats = (seg_q.length + len_t'(7)) >> 3;
   assign watch_beat = (watch_offset_q - seg_q.offset) >> 3;
 
   // OUTPUT MONITOR
@@ -225,18 +225,18 @@ module mo_fv_tx_bytes
   // proves passes every beat on once, in order and unchanged. Each packet's header
   // gives type, tag, length and offset, and data beat k lane j then carries byte
   // offset + 8k + j when its keep bit is set.
-  logic                     push_fire;
-  link_beat_t               push_beat;
-  beat_count_t              beat_q;
-  logic        [       5:0] type_q;
-  tag_t                     tag_q;
-  len_t                     len_q;
-  len_t                     off_q;
-  len_t                     rel;
-  beat_count_t              data_beat;
-  logic                     watch_sent;
-  len_t                     len_beats;
-  logic        [       1:0] owed_q;  // segments taken holding the watched byte, less sends
+  logic              push_fire;
+  link_beat_t        push_beat;
+  beat_count_t       beat_q;
+  logic        [5:0] type_q;
+  tag_t              tag_q;
+  len_t              len_q;
+  len_t              off_q;
+  len_t              rel;
+  beat_count_t       data_beat;
+  logic              watch_sent;
+  len_t              len_beats;
+  logic        [1:0] owed_q;  // segments taken holding the watched byte, less sends
 
   assign push_fire = u_tx.push_fire;
   assign push_beat = u_tx.push_beat.beat;
@@ -304,11 +304,11 @@ module mo_fv_tx_bytes
   // INVARIANTS
   // These tie the monitor and the channel counters to the packet state of the builder,
   // so the induction starts only from states that reset can reach.
-  logic       in_dout_header;
-  logic       in_cmd_header;
-  logic       in_data;
-  upiu_hdr_t  hdr;
-  logic [7:0] keep_last;
+  logic            in_dout_header;
+  logic            in_cmd_header;
+  logic            in_data;
+  upiu_hdr_t       hdr;
+  logic      [7:0] keep_last;
 
   assign in_dout_header = u_tx.state_q == 2'd1 && u_tx.is_dout_q;
   assign in_cmd_header = u_tx.state_q == 2'd1 && !u_tx.is_dout_q;

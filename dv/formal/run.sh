@@ -2,6 +2,7 @@
 set -u -o pipefail
 
 out_dir=$(realpath -m "${1:-$(dirname "$0")/../../build/formal}")
+parallel=${2:-1}
 limit=${FORMAL_TIMEOUT:-900}
 
 # abc can hang under a long TMPDIR, so the jobs keep their temporary files in /tmp.
@@ -9,40 +10,42 @@ export TMPDIR=/tmp
 cd "$(dirname "$0")"
 mkdir -p "$out_dir"
 
+# TOOLS
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
+  command -v "$tool" >/dev/null 2>&1 || { echo "error: $tool is not on PATH, so the proofs cannot run"; exit 1; }
+done
+
 # JOBS
-# Each line is the .sby name, its task and the result that counts as a pass.
+# Each line is the .sby name and its task. The slowest come first so that they
+# start before the short ones when jobs run side by side.
 jobs=(
-  "tag_live prove PASS"
-  "tag_live cover PASS"
-  "tm_retire prove PASS"
-  "tm_retire cover PASS"
-  "seg_fetch prove PASS"
-  "seg_fetch cover PASS"
-  "seg_offer prove PASS"
-  "seg_offer cover PASS"
-  "tx_bytes prove PASS"
-  "tx_bytes cover PASS"
-  "skid_order prove PASS"
-  "skid_order cover PASS"
-  "cpl_once prove PASS"
-  "cpl_once cover PASS"
+  "tag_live prove"
+  "seg_fetch prove"
+  "cpl_once prove"
+  "tm_retire prove"
+  "tx_bytes prove"
+  "seg_offer prove"
+  "skid_order prove"
+  "tag_live cover"
+  "tm_retire cover"
+  "seg_fetch cover"
+  "seg_offer cover"
+  "tx_bytes cover"
+  "skid_order cover"
+  "cpl_once cover"
 )
 
 # A job that fails on purpose keeps its line here with the reason, and the run
 # still passes. None is listed while every proof holds.
 known_failures=()
 
-failed=0
-summary="$out_dir/summary.txt"
-printf '%-12s %-6s %-8s %6s\n' job task result seconds | tee "$summary"
-
-for line in "${jobs[@]}"; do
-  read -r name task expect <<<"$line"
-  dir="$out_dir/${name}_${task}"
+run_job() {
+  local name=$1 task=$2
+  local dir="$out_dir/${name}_${task}"
+  local start rc result
   start=$(date +%s)
   timeout "$limit" sby -f -d "$dir" "$name.sby" "$task" >"$out_dir/${name}_${task}.log" 2>&1
   rc=$?
-  seconds=$(($(date +%s) - start))
   if [ "$rc" -eq 124 ]; then
     result=TIMEOUT
   elif [ -f "$dir/status" ]; then
@@ -50,12 +53,41 @@ for line in "${jobs[@]}"; do
   else
     result=ERROR
   fi
+  echo "$result $(($(date +%s) - start))" >"$out_dir/${name}_${task}.result"
+}
+
+# RUN
+running=0
+for line in "${jobs[@]}"; do
+  read -r name task <<<"$line"
+  rm -f "$out_dir/${name}_${task}.result"
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+  run_job "$name" "$task" &
+  running=$((running + 1))
+done
+wait
+
+# SUMMARY
+failed=0
+summary="$out_dir/summary.txt"
+printf '%-12s %-6s %-8s %6s\n' job task result seconds | tee "$summary"
+
+for line in "${jobs[@]}"; do
+  read -r name task <<<"$line"
+  result=ERROR
+  seconds=0
+  if [ -f "$out_dir/${name}_${task}.result" ]; then
+    read -r result seconds <"$out_dir/${name}_${task}.result"
+  fi
   known=""
   for entry in "${known_failures[@]}"; do
     [ "${entry%% *}" = "${name}_${task}" ] && known=" (known failure: ${entry#* })"
   done
   printf '%-12s %-6s %-8s %6d%s\n' "$name" "$task" "$result" "$seconds" "$known" | tee -a "$summary"
-  if [ "$result" != "$expect" ] && [ -z "$known" ]; then
+  if [ "$result" != PASS ] && [ -z "$known" ]; then
     failed=1
   fi
 done
