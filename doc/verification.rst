@@ -18,18 +18,20 @@ one segment. The solver picks them and holds them for the whole trace, so a
 pass covers every tag and every offset. Each harness has cover statements that
 show its antecedents can happen, and these run as their own jobs.
 
-``make formal`` runs every job into ``build/formal`` and prints one line per job
-with its result and run time. It fails if a proof fails, times out (900 s per
-job by default, ``FORMAL_TIMEOUT``) or does not run. A proof that finds a bug
-stays in the list and is marked in ``dv/formal/run.sh`` as a known failure
-with its reason.
+``make formal`` runs every job into ``$(BUILD)/formal``, ``JOBS`` at a time,
+and prints one line per job with its result and run time. It fails if a proof
+fails, times out (900 s per job by default, ``FORMAL_TIMEOUT``), cannot find
+its tools or does not run. ``make ci`` runs it after the tests. A proof that
+finds a bug stays in the list and is marked in ``dv/formal/run.sh`` as a known
+failure with its reason.
 
 Properties
 ~~~~~~~~~~
 
-Unbounded proofs use either ``abc pdr`` or k-induction (``smtbmc`` with the
-induction depth given). A k-induction harness carries extra assertions about
-the unit's internal state, and these are proved along with the property.
+Every proof is unbounded. It uses either ``abc pdr`` or k-induction
+(``smtbmc`` with the induction depth given). A k-induction harness carries
+extra assertions about the internal state of its units, and these are proved
+along with the property.
 
 .. list-table::
    :header-rows: 1
@@ -38,64 +40,63 @@ the unit's internal state, and these are proved along with the property.
      - Job
      - Units
      - Engine
-     - Depth
      - Time
    * - No tag is handed out while live, a retire record names a live tag
      - ``tag_live``
      - ``mo_tag``, ``mo_tm``
      - abc pdr
-     - unbounded
-     - 133 s
+     - 566 s
    * - A tag gets one retire record per allocation, taken with its DMA busy
        bit clear, naming its own SQ and command identifier, and the busy bit
        stays clear until the free
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - unbounded
-     - 15 s
+     - 25 s
    * - A tag that is answered, drained, holds no grant and no pending command
        has its retire record offered within 9 cycles
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - unbounded
      - same job
    * - A byte of a tag goes into at most one Data Out segment, and only if a
        grant of that tag covers it
      - ``seg_fetch``
      - ``mo_rtt``
-     - k-induction, yices
-     - unbounded (induction depth 3)
-     - 19 s
+     - k-induction, depth 3, yices
+     - 79 s
    * - The Data Out buffer offers each segment record at most once, and only
        one that was cut
      - ``seg_offer``
      - ``mo_rtt_buf``
-     - k-induction, bitwuzla
-     - unbounded (induction depth 3)
-     - 8 s
-   * - A Data Out byte leaves on the link once for every segment taken that
-       holds it, and each packet carries exactly its declared length
+     - k-induction, depth 3, bitwuzla
+     - 27 s
+   * - A Data Out byte enters the link output slice once for every segment
+       taken that holds it, and each packet carries exactly its declared
+       length
      - ``tx_bytes``
      - ``mo_tx``
-     - smtbmc, bitwuzla
-     - 14 cycles
-     - 78 s
+     - k-induction, depth 2, yices
+     - 19 s
+   * - The link output slice passes every beat on once, in order and unchanged
+     - ``skid_order``
+     - ``mo_skid``
+     - k-induction, depth 2, yices
+     - 3 s
    * - A taken retire record gives exactly one entry write, and the tag is
        freed only after that entry's own acknowledgement
      - ``cpl_once``
      - ``mo_cpl``
-     - smtbmc, bitwuzla
-     - 15 cycles
-     - 51 s
+     - k-induction, depth 2, yices
+     - 26 s
 
 The four properties of the specification follow from these rows:
 
 - No tag is allocated while live: ``tag_live``.
 - Every Data Out byte lies inside a grant and is sent once: ``seg_fetch``, then
-  ``seg_offer``, then ``tx_bytes``. Each step passes a byte on at most as often
-  as it received it, and only the first step creates a segment, from a grant.
+  ``seg_offer``, then ``tx_bytes``, then ``skid_order``. Each step passes a
+  byte on at most as often as it received it, and only the first step creates
+  a segment, from a grant.
 - Each accepted descriptor yields exactly one completion, after its writes are
   acknowledged: ``tm_retire`` for the single pick with the DMA drained, and
   ``cpl_once`` for the single entry and the free after its acknowledgement.
@@ -110,19 +111,38 @@ The four properties of the specification follow from these rows:
   uses that formula at the size under test, but the proof covers 4 tags only,
   where the picker has a single group.
 
-The bounded proofs are the last step of each chain. ``tx_bytes`` runs to 14
-cycles, and the watched byte first reaches the link in cycle 8, so the bound
-covers the first one or two packets after reset with commands between them.
-``cpl_once`` runs to 15 cycles, and a record taken in cycle 2 is freed in
-cycle 11 at the earliest, so the bound covers one passage of the watched tag
-with another entry ahead of it. Neither reaches states with full queues, so
-both are much weaker than the other rows. Unbounded proofs of both need
-invariants on the output register slice of ``mo_tx`` and on the pending lists
-of ``mo_cpl``, and pdr without them did not converge in runs of 4 to 10
-minutes.
+Invariants
+~~~~~~~~~~
 
-Times are wall-clock seconds of one ``make formal`` run on a loaded two-core
-machine, and the cover jobs add 4 to 10 s each.
+The two k-induction proofs of the transmit builder and the completion writer
+hold only with invariants that rule out states reset cannot reach. Without
+them, pdr did not converge in runs of 4 to 10 minutes.
+
+- ``tx_bytes`` monitors beats where they enter the output slice, so the slice
+  is proved on its own in ``skid_order``. The invariants tie the monitor's beat
+  count and captured header fields, the remaining beat count of the segment
+  channel and the count of watched bytes owed to the packet state of the
+  builder and to the last segment taken.
+- ``cpl_once`` counts, for every tag, its appearances in the pick and link
+  stages, the two pending lists, the flight queue and the acknowledgement
+  stage, and requires exactly one for a taken tag and none otherwise. The
+  lists are followed node by node from the head for their count, and must end
+  at the tail. The entries waiting in the output queue and the build stage
+  line up with the flight queue after the writes already sent. The watched
+  entry sits in the flight queue at the place that the acknowledgement
+  counter expects.
+
+The invariants name internal signals of the units by hierarchical reference. A
+change to those units may therefore need the harness changed with it, and the
+proof will fail rather than pass silently.
+
+Times
+~~~~~
+
+Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
+machine whose load average was about 15 to 30 during the run. The whole run
+took 9.5 minutes, and the cover jobs took 4 to 34 s each. ``tag_live`` is the
+longest job and sets the total.
 
 Assumptions
 ~~~~~~~~~~~
@@ -150,6 +170,18 @@ rule is checked on that unit by a proof or by an assertion in simulation.
    * - Once a tag is answered, its DMA busy bit and grant bit never rise
      - ``tm_retire``
      - ``busy_after_answer_a``, ``grant_after_answer_a``
+   * - Timer settings (TICK, CMD_TIMEOUT, TM_TIMEOUT) hold from reset on,
+       with TICK at least 256 and TM_TIMEOUT at least 1
+     - ``tag_live``, ``tm_retire``
+     - ``timer_range_a`` for the range. The settings are written only while
+       the engine is idle
+   * - Request fields of a slot do not change while the slot is busy, and the
+       escalation slot has no doorbell
+     - ``tag_live``, ``tm_retire``
+     - ``slot_req_stable_a``, ``esc_doorbell_a``
+   * - A lost grant names a tag in range
+     - ``tag_live``, ``tm_retire``
+     - ``grant_lost_range_a``
    * - The grant channel holds a grant until it is taken. Grants of a tag are
        contiguous from offset 0, at least one byte long, and end within
        32 MiB
@@ -170,6 +202,9 @@ rule is checked on that unit by a proof or by an assertion in simulation.
      - ``tx_bytes``
      - ``dout_seg_stable_a``, ``dout_beat_stable_a``, ``dout_last_count_a`` in
        ``mo_tx``
+   * - A task management request is held until taken
+     - ``tx_bytes``
+     - ``tm_req_hold_a``
    * - Context responses come two cycles after their read
      - ``tx_bytes``
      - the read pipeline of ``mo_tag``, ``ctx_rsp_paired_a`` in ``mo_tx``
@@ -177,16 +212,20 @@ rule is checked on that unit by a proof or by an assertion in simulation.
        record has been freed
      - ``cpl_once``
      - ``tm_retire``, ``retire_stable_a`` in ``mo_tm``
+   * - A task management entry is held until taken
+     - ``cpl_once``
+     - ``tm_cpl_hold_a``
    * - Entry writes are acknowledged in order, one acknowledgement per write
      - ``cpl_once``
      - ``ack_expected_a``
 
 Two harnesses mark the watched item in a data field so that the other bits of
 that field drop out of the proof. In ``cpl_once`` only the watched tag has bit 0
-of its command identifier set, which is sound because ``tm_retire`` proves that
-a record carries the identifier of its own allocation and the writer does not
-compute on it. In ``seg_offer`` one whole segment (tag, offset, length) is
-watched, and any byte of a segment stands for it.
+of its command identifier set, and only command entries count, which is sound
+because ``tm_retire`` proves that a record carries the identifier of its own
+allocation and the writer does not compute on it. In ``seg_offer`` one whole
+segment (tag, offset, length) is watched, and any byte of a segment stands
+for it.
 
 The Data Out buffer macro is replaced by ``dv/formal/mo_fv_ram_free.sv``, whose
 read data is free every cycle. The byte positions on the link depend only on
@@ -200,9 +239,13 @@ assertions and binds them into every ``mo_ufshc``, at the configuration under
 test. It keeps per-tag state, so it checks every tag at once rather than one
 watched tag. The Data Out check is the per-tag form of the proved property:
 segments of a tag must start at or after the end of the last one sent and end
-within the granted bytes. Entry writes are matched to tags by SQ number and
-command identifier. The file is listed in ``dv/tb.f`` after the design, so it
-runs in every top-level test in both simulators.
+within the granted bytes. Command entry writes are matched to tags by SQ
+number and command identifier, and task management entries only take their
+place in the acknowledgement order. The retire depth is counted only while no
+task management slot is busy, because a tag in a slot's scope waits for that
+slot's result. The file also checks the assumptions above on the inputs of
+recovery. It is listed in ``dv/tb.f`` after the design, so it runs in every
+top-level test in both simulators.
 
 Findings
 ~~~~~~~~
@@ -213,9 +256,8 @@ again after the answer, two tags whose ready bits alternate every cycle keep
 the first stage choosing one of them, the candidate is cancelled the next
 cycle, the round-robin pointer never moves, and a third ready tag waits
 forever. Today no ready bit of an answered tag falls before its pick, which
-``busy_after_answer_a`` and ``grant_after_answer_a`` check. A later change that
-lets a ready tag drop out, such as a task management scope, must keep the
-picker moving.
+``busy_after_answer_a`` and ``grant_after_answer_a`` check. A task management
+scope covers only unanswered tags, so it cannot take a ready tag out either.
 
 Not proved
 ~~~~~~~~~~
