@@ -277,12 +277,13 @@ module mo_fv_cpl_once
 
   // Flight queue in order, oldest first
   tag_t              flight_tag   [FlightDepth];
+  logic              flight_tm    [FlightDepth];  // task management entry, no tag
   logic        [3:0] flight_count;
   logic        [1:0] out_count;
   cpl_entry_t        out_entry    [          2];
   info_t             info_rd;
   info_t             info_word    [    NumTags];
-  tag_idx_t          list_node    [  NumQueues] [ListLength];
+  tag_idx_t          list_node    [  NumQueues]                                   [ListLength];
   int unsigned       occurrences  [    NumTags];
 
   assign flight_count = u_cpl.u_flight.count_q;
@@ -298,12 +299,14 @@ module mo_fv_cpl_once
   always_comb begin
     int unsigned slot;
     flight_tag[0] = u_cpl.u_flight.out_data_q.tag;
+    flight_tm[0]  = u_cpl.u_flight.out_data_q.tm;
     for (int unsigned k = 1; k < FlightDepth; k++) begin
       slot = 32'(u_cpl.u_flight.gen_ring.rd_ptr_q) + k - 1;
       if (slot >= FlightRing) begin
         slot = slot - FlightRing;
       end
       flight_tag[k] = u_cpl.u_flight.gen_ring.ring_q[slot[2:0]].tag;
+      flight_tm[k]  = u_cpl.u_flight.gen_ring.ring_q[slot[2:0]].tm;
     end
   end
 
@@ -321,7 +324,7 @@ module mo_fv_cpl_once
 
     assign here[0] = u_cpl.pick_valid_q && u_cpl.pick_q.tag == tag_t'(t);
     assign here[1] = u_cpl.link_valid_q && u_cpl.link_tag_q == tag_idx_t'(t);
-    assign here[2] = u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(t);
+    assign here[2] = u_cpl.ack_valid_q && !u_cpl.ack_q.tm && u_cpl.ack_q.tag == tag_t'(t);
     for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
       for (genvar k = 0; k < ListLength; k++) begin : gen_node
         assign here[3+q*ListLength+k] = k < 32'(u_cpl.u_list.count_q[q])
@@ -329,7 +332,8 @@ module mo_fv_cpl_once
       end
     end
     for (genvar k = 0; k < FlightDepth; k++) begin : gen_flight
-      assign here[3+NumQueues*ListLength+k] = k < 32'(flight_count) && flight_tag[k] == tag_t'(t);
+      assign here[3+NumQueues*ListLength+k] = k < 32'(flight_count) && !flight_tm[k]
+                                            && flight_tag[k] == tag_t'(t);
     end
 
     assign occurrences[t] = $countones(here);
@@ -358,7 +362,9 @@ module mo_fv_cpl_once
       flight_split :
       assert (32'(writes_q) + 32'(out_count) + 32'(u_cpl.c_valid_q) == 32'(flight_count));
       if (u_cpl.pop_q) begin
-        pop_select : assert (u_cpl.sel_hot_q == (NumQueues'(1) << u_cpl.sel_q));
+        pop_select :
+        assert (u_cpl.sel_hot_q == (NumQueues'(1) << u_cpl.sel_q)
+                && (u_cpl.tm_pick_q || u_cpl.u_list.count_q[u_cpl.sel_q] != '0));
       end
 
       if (u_cpl.pick_valid_q) begin
@@ -366,7 +372,7 @@ module mo_fv_cpl_once
         assert (32'(u_cpl.pick_q.tag) < NumTags && 32'(u_cpl.pick_q.sq_id) < NumQueues
                 && u_cpl.pick_q.cmd_id[0] == (u_cpl.pick_q.tag == tag_t'(watch_q)));
       end
-      if (u_cpl.ack_valid_q) begin
+      if (u_cpl.ack_valid_q && !u_cpl.ack_q.tm) begin
         ack_tag_range : assert (32'(u_cpl.ack_q.tag) < NumTags);
       end
       if (u_cpl.link_valid_q) begin
@@ -375,20 +381,25 @@ module mo_fv_cpl_once
 
       // Entries waiting to be written, in flight order
       if (u_cpl.c_valid_q) begin
-        build_entry : assert (info_rd.cmd_id[0] == (flight_tag[flight_count-1] == tag_t'(watch_q)));
+        build_entry :
+        assert (u_cpl.c_tm_q == flight_tm[flight_count-1] && (u_cpl.c_tm_q
+                || info_rd.cmd_id[0] == (flight_tag[flight_count-1] == tag_t'(watch_q))));
       end
 
       // Watched tag
       watch_taken :
       assert (picked_q == taken_q[watch_q] && (!acked_q || written_q) && (picked_q || acked_q == written_q));
       if (written_q && !acked_q && picked_q) begin
-        watch_written : assert (ahead_q < writes_q && flight_tag[ahead_q[2:0]] == tag_t'(watch_q));
+        watch_written :
+        assert (ahead_q < writes_q && !flight_tm[ahead_q[2:0]]
+                && flight_tag[ahead_q[2:0]] == tag_t'(watch_q));
       end
-      if (u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(watch_q)) begin
+      if (u_cpl.ack_valid_q && !u_cpl.ack_q.tm && u_cpl.ack_q.tag == tag_t'(watch_q)) begin
         watch_acked : assert (picked_q && written_q && acked_q);
       end
       if (picked_q && acked_q) begin
-        watch_freeing : assert (u_cpl.ack_valid_q && u_cpl.ack_q.tag == tag_t'(watch_q));
+        watch_freeing :
+        assert (u_cpl.ack_valid_q && !u_cpl.ack_q.tm && u_cpl.ack_q.tag == tag_t'(watch_q));
       end
       writes_range : assert (32'(writes_q) <= FlightDepth);
     end
@@ -406,7 +417,7 @@ module mo_fv_cpl_once
   // Flight queue entries, with the watched one at its place in the write order
   for (genvar k = 0; k < FlightDepth; k++) begin : gen_flight_check
     always_comb begin
-      if (rst_ni && k < 32'(flight_count)) begin
+      if (rst_ni && k < 32'(flight_count) && !flight_tm[k]) begin
         flight_tag_range : assert (32'(flight_tag[k]) < NumTags);
         if (flight_tag[k] == tag_t'(watch_q)) begin
           watch_flight :
@@ -420,8 +431,9 @@ module mo_fv_cpl_once
     always_comb begin
       if (rst_ni && i < 32'(out_count)) begin
         out_entry_owner :
-        assert (out_entry[i].kind == CplCommand
-                && out_entry[i].cmd_id[0] == (flight_tag[32'(writes_q)+i] == tag_t'(watch_q)));
+        assert (flight_tm[32'(writes_q)+i] ? out_entry[i].kind == CplTaskMgmt
+                : out_entry[i].kind == CplCommand
+                  && out_entry[i].cmd_id[0] == (flight_tag[32'(writes_q)+i] == tag_t'(watch_q)));
       end
     end
   end
@@ -436,7 +448,7 @@ module mo_fv_cpl_once
           assert (list_node[q][32'(u_cpl.u_list.count_q[q])-1] == u_cpl.u_list.tail_q[q]);
         end
         if (u_cpl.eligible_q[q]) begin
-          list_eligible : assert (u_cpl.u_list.count_q[q] != '0);
+          list_eligible : assert (u_cpl.u_list.count_q[q] != '0 || u_cpl.tm_waiting[q]);
         end
       end
     end

@@ -28,7 +28,10 @@ module mo_fv_tx_bytes
     input logic                  cmd_hold_i,
     input logic    [NumTags-1:0] cmd_drop_i,
 
-    input logic link_tx_ready_i
+    input logic link_tx_ready_i,
+
+    // Marks the beat whose passage through the output register is followed
+    input logic watch_beat_i
 );
 
   localparam int unsigned TagIdxWidth = $clog2(NumTags);
@@ -46,11 +49,11 @@ module mo_fv_tx_bytes
   tag_t                     cmd_done_tag;
   logic                     cmd_done_dropped;
   tag_t                     ctx_rd_tag;
+  // verilator lint_on UNUSEDSIGNAL
   logic [LinkDataWidth-1:0] link_data;
   logic [LinkKeepWidth-1:0] link_keep;
   logic                     link_last;
   logic                     link_valid;
-  // verilator lint_on UNUSEDSIGNAL
   logic                     dout_seg_ready;
   logic                     dout_beat_ready;
   logic                     ctx_rd_valid;
@@ -220,9 +223,9 @@ module mo_fv_tx_bytes
   assign seg_beats = (seg_q.length + len_t'(7)) >> 3;
   assign watch_beat = (watch_offset_q - seg_q.offset) >> 3;
 
-  // OUTPUT MONITOR
-  // Beats are counted as they enter the output register slice, which mo_fv_skid_order
-  // proves passes every beat on once, in order and unchanged. Each packet's header
+  // BEAT MONITOR
+  // Beats are counted as they enter the output register, and the register is proved
+  // below to pass every beat on once, in order and unchanged. Each packet's header
   // gives type, tag, length and offset, and data beat k lane j then carries byte
   // offset + 8k + j when its keep bit is set.
   logic              push_fire;
@@ -301,35 +304,88 @@ module mo_fv_tx_bytes
     end
   end
 
+  // OUTPUT REGISTER ORDER
+  // One pushed beat is followed with the number of beats ahead of it.
+  logic             link_fire;
+  logic             watch_push;
+  logic       [1:0] held_q;  // beats pushed and not yet on the link
+  logic             armed_q;
+  logic             done_q;
+  logic       [1:0] ahead_q;
+  link_beat_t       watch_data_q;
+
+  assign link_fire  = link_valid && link_tx_ready_i;
+  assign watch_push = push_fire && watch_beat_i && !armed_q && !done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= '0;
+      armed_q <= 1'b0;
+      done_q  <= 1'b0;
+      ahead_q <= '0;
+    end else begin
+      held_q <= held_q + 2'(push_fire) - 2'(link_fire);
+      if (watch_push) begin
+        armed_q <= 1'b1;
+        ahead_q <= held_q - 2'(link_fire);
+      end else if (armed_q && link_fire) begin
+        if (ahead_q == '0) begin
+          armed_q <= 1'b0;
+          done_q  <= 1'b1;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (watch_push) begin
+      watch_data_q <= push_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Nothing reaches the link that was not pushed, and the followed beat keeps its place
+      if (link_fire) begin
+        link_pushed : assert (held_q != '0);
+      end
+      if (link_fire && armed_q && ahead_q == '0) begin
+        link_in_order : assert ({link_data, link_keep, link_last} == watch_data_q);
+      end
+      link_held : assert (link_valid == (held_q != '0));
+    end
+  end
+
   // INVARIANTS
   // These tie the monitor and the channel counters to the packet state of the builder,
   // so the induction starts only from states that reset can reach.
+  logic            in_header;
   logic            in_dout_header;
-  logic            in_cmd_header;
   logic            in_data;
   upiu_hdr_t       hdr;
   logic      [7:0] keep_last;
 
-  assign in_dout_header = u_tx.state_q == 2'd1 && u_tx.is_dout_q;
-  assign in_cmd_header = u_tx.state_q == 2'd1 && !u_tx.is_dout_q;
+  assign in_header = u_tx.state_q == 2'd1;
+  assign in_dout_header = in_header && u_tx.packet_q == 2'd1;
   assign in_data = u_tx.state_q == 2'd2;
   assign hdr = u_tx.hdr_q;
   assign keep_last = (seg_q.length[2:0] == '0) ? 8'hff : ~(8'hff << seg_q.length[2:0]);
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
-      state_known : assert (u_tx.state_q != 2'd3);
+      state_known : assert (u_tx.state_q != 2'd3 && u_tx.packet_q != 2'd3);
       if (u_tx.state_q == 2'd0) begin
         idle_clear : assert (beat_q == '0 && beats_left_q == '0 && owed_q == '0);
       end
-      if (u_tx.state_q == 2'd1) begin
-        header_beat : assert (beat_q == beat_count_t'(u_tx.beat_q));
-        if (u_tx.beat_q != '0) begin
-          header_type : assert (type_q == hdr.upiu_type && tag_q == hdr.task_tag);
-        end
+      if (in_header) begin
+        header_beat :
+        assert (u_tx.beat_q != '0 && beat_q == beat_count_t'(u_tx.beat_q)
+                && type_q == hdr.upiu_type && tag_q == hdr.task_tag);
       end
-      if (in_cmd_header) begin
-        cmd_header : assert (hdr.upiu_type != UpiuDataOut && beats_left_q == '0 && owed_q == '0);
+      if (in_header && !in_dout_header) begin
+        other_header : assert (hdr.upiu_type != UpiuDataOut && beats_left_q == '0 && owed_q == '0);
       end
       if (in_dout_header) begin
         dout_header :
@@ -346,7 +402,7 @@ module mo_fv_tx_bytes
       end
       if (in_data) begin
         data_segment :
-        assert (u_tx.is_dout_q && beat_q >= beat_count_t'(HeaderBeats)
+        assert (u_tx.packet_q == 2'd1 && beat_q >= beat_count_t'(HeaderBeats)
                 && type_q == UpiuDataOut && tag_q == seg_q.tag
                 && len_q == seg_q.length && off_q == seg_q.offset
                 && 32'(data_beat) < seg_beats && beats_left_q == seg_beats - 32'(data_beat)
@@ -357,6 +413,19 @@ module mo_fv_tx_bytes
       assert (!(in_dout_header || in_data) || (seg_q.length != '0
               && seg_q.length <= len_t'(65536)
               && {1'b0, seg_q.offset} + {1'b0, seg_q.length} <= {1'b0, MaxTransferBytes}));
+
+      // Output register
+      register_count :
+      assert (held_q == 2'(u_tx.main_valid_q) + 2'(u_tx.skid_valid_q)
+              && (!u_tx.skid_valid_q || u_tx.main_valid_q));
+      if (armed_q) begin
+        watch_held : assert (ahead_q < held_q);
+        if (ahead_q == '0) begin
+          watch_in_main : assert (u_tx.main_q.beat == watch_data_q);
+        end else begin
+          watch_in_skid : assert (u_tx.skid_q.beat == watch_data_q);
+        end
+      end
     end
   end
 
@@ -365,6 +434,7 @@ module mo_fv_tx_bytes
     if (rst_ni) begin
       cover_sent : cover (watch_sent);
       cover_sent_later : cover (watch_sent && data_beat != '0 && off_q != '0);
+      cover_link_behind : cover (link_fire && armed_q && ahead_q == '0 && held_q == 2'd2);
     end
   end
 

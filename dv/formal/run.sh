@@ -25,13 +25,11 @@ jobs=(
   "tm_retire prove"
   "tx_bytes prove"
   "seg_offer prove"
-  "skid_order prove"
   "tag_live cover"
   "tm_retire cover"
   "seg_fetch cover"
   "seg_offer cover"
   "tx_bytes cover"
-  "skid_order cover"
   "cpl_once cover"
 )
 
