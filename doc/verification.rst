@@ -71,32 +71,32 @@ along with the property.
      - ``mo_rtt_buf``
      - k-induction, depth 3, bitwuzla
      - 27 s
-   * - A Data Out byte enters the link output slice once for every segment
-       taken that holds it, and each packet carries exactly its declared
-       length
+   * - A Data Out byte is pushed toward the link once for every segment taken
+       that holds it, and each packet carries exactly its declared length
      - ``tx_bytes``
      - ``mo_tx``
      - k-induction, depth 2, yices
      - 19 s
-   * - The link output slice passes every beat on once, in order and unchanged
-     - ``skid_order``
-     - ``mo_skid``
+   * - The link output register passes every pushed beat on once, in order
+       and unchanged
+     - ``tx_bytes``
+     - ``mo_tx``
      - k-induction, depth 2, yices
-     - 3 s
-   * - A taken retire record gives exactly one entry write, and the tag is
-       freed only after that entry's own acknowledgement
+     - same job
+   * - A taken retire record gives exactly one command entry write, and the
+       tag is freed only after that entry's own acknowledgement
      - ``cpl_once``
      - ``mo_cpl``
-     - k-induction, depth 2, yices
-     - 26 s
+     - k-induction, depth 2, bitwuzla
+     - 43 s
 
 The four properties of the specification follow from these rows:
 
 - No tag is allocated while live: ``tag_live``.
 - Every Data Out byte lies inside a grant and is sent once: ``seg_fetch``, then
-  ``seg_offer``, then ``tx_bytes``, then ``skid_order``. Each step passes a
-  byte on at most as often as it received it, and only the first step creates
-  a segment, from a grant.
+  ``seg_offer``, then ``tx_bytes``. Each step passes a byte on at most as
+  often as it received it, and only the first step creates a segment, from a
+  grant.
 - Each accepted descriptor yields exactly one completion, after its writes are
   acknowledged: ``tm_retire`` for the single pick with the DMA drained, and
   ``cpl_once`` for the single entry and the free after its acknowledgement.
@@ -118,14 +118,17 @@ The two k-induction proofs of the transmit builder and the completion writer
 hold only with invariants that rule out states reset cannot reach. Without
 them, pdr did not converge in runs of 4 to 10 minutes.
 
-- ``tx_bytes`` monitors beats where they enter the output slice, so the slice
-  is proved on its own in ``skid_order``. The invariants tie the monitor's beat
-  count and captured header fields, the remaining beat count of the segment
-  channel and the count of watched bytes owed to the packet state of the
-  builder and to the last segment taken.
+- ``tx_bytes`` monitors beats where they are pushed into the output register,
+  and follows one pushed beat (chosen by the solver) through the register to
+  the link. The invariants tie the monitor's beat count and captured header
+  fields, the remaining beat count of the segment channel and the count of
+  watched bytes owed to the packet state of the builder and to the last
+  segment taken. Two more place the followed beat in the register or its skid
+  entry.
 - ``cpl_once`` counts, for every tag, its appearances in the pick and link
   stages, the two pending lists, the flight queue and the acknowledgement
-  stage, and requires exactly one for a taken tag and none otherwise. The
+  stage, and requires exactly one for a taken tag and none otherwise. Task
+  management entries in the flight queue name no tag and are not counted. The
   lists are followed node by node from the head for their count, and must end
   at the tail. The entries waiting in the output queue and the build stage
   line up with the flight queue after the writes already sent. The watched
@@ -221,7 +224,8 @@ rule is checked on that unit by a proof or by an assertion in simulation.
 
 Two harnesses mark the watched item in a data field so that the other bits of
 that field drop out of the proof. In ``cpl_once`` only the watched tag has bit 0
-of its command identifier set, and only command entries count, which is sound
+of its command identifier set, and only command entries count, so a task
+management entry naming the same command does not stand for it. This is sound
 because ``tm_retire`` proves that a record carries the identifier of its own
 allocation and the writer does not compute on it. In ``seg_offer`` one whole
 segment (tag, offset, length) is watched, and any byte of a segment stands

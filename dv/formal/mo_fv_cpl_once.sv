@@ -467,6 +467,7 @@ module mo_fv_cpl_once
     if (rst_ni) begin
       cover_free : cover (watch_free);
       cover_write_behind : cover (watch_write && writes_q != '0);
+      cover_tm_entry : cover (write_fire && write_entry.kind == CplTaskMgmt && picked_q);
     end
   end
 
