@@ -41,18 +41,25 @@ along with the property.
      - Units
      - Engine
      - Time
-   * - No tag is handed out while live, a retire record names a live tag
+   * - No tag is handed out while live, counting a tag as live from its
+       allocation to its free
      - ``tag_live``
-     - ``mo_tag``, ``mo_tm``
-     - abc pdr
-     - 566 s
-   * - A tag gets one retire record per allocation, taken with its DMA busy
-       bit clear, naming its own SQ and command identifier, and the busy bit
-       stays clear until the free
+     - ``mo_tag``
+     - k-induction, depth 2, bitwuzla
+     - 6 s
+   * - The live flag of a tag in recovery is set from its allocation to its
+       free
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - 25 s
+     - 50 s
+   * - A tag gets one retire record per allocation, taken while it is live
+       with its DMA busy bit clear, naming its own SQ and command identifier,
+       and the busy bit stays clear until the free
+     - ``tm_retire``
+     - ``mo_tm``
+     - abc pdr
+     - same job
    * - A tag that is answered, drained, holds no grant and no pending command
        has its retire record offered within 9 cycles
      - ``tm_retire``
@@ -92,7 +99,9 @@ along with the property.
 
 The four properties of the specification follow from these rows:
 
-- No tag is allocated while live: ``tag_live``.
+- No tag is allocated while live: ``tag_live`` for the allocator, and
+  ``tm_retire`` for the live flags of recovery, which follow the same
+  allocation and free events.
 - Every Data Out byte lies inside a grant and is sent once: ``seg_fetch``, then
   ``seg_offer``, then ``tx_bytes``. Each step passes a byte on at most as
   often as it received it, and only the first step creates a segment, from a
@@ -114,9 +123,13 @@ The four properties of the specification follow from these rows:
 Invariants
 ~~~~~~~~~~
 
-The two k-induction proofs of the transmit builder and the completion writer
-hold only with invariants that rule out states reset cannot reach. Without
-them, pdr did not converge in runs of 4 to 10 minutes.
+The k-induction proofs of the transmit builder, the completion writer and the
+tag allocator hold only with invariants that rule out states reset cannot
+reach. Without them, pdr did not converge in runs of 4 to 10 minutes for the
+first two, and took over 9 minutes for the allocator with recovery attached.
+
+- ``tag_live`` places every tag in exactly one of: not yet handed out (at or
+  above the fresh counter), the free list, the allocation slice, or live.
 
 - ``tx_bytes`` monitors beats where they are pushed into the output register,
   and follows one pushed beat (chosen by the solver) through the register to
@@ -162,9 +175,12 @@ rule is checked on that unit by a proof or by an assertion in simulation.
    * - Allocation names a tag in range that is not live
      - ``tm_retire``
      - ``tag_live``, ``alloc_not_live_a``
+   * - The completion writer frees only a live tag, once per allocation
+     - ``tag_live``
+     - ``tm_retire``, ``cpl_once``, ``free_taken_a``
    * - The completion writer frees only a tag whose record it took and has not
        yet freed
-     - ``tag_live``, ``tm_retire``
+     - ``tm_retire``
      - ``cpl_once``, ``free_taken_a``, ``free_held_a`` in ``mo_cpl``
    * - The completion writer takes every retire record from its second cycle
        out of reset
@@ -175,15 +191,15 @@ rule is checked on that unit by a proof or by an assertion in simulation.
      - ``busy_after_answer_a``, ``grant_after_answer_a``
    * - Timer settings (TICK, CMD_TIMEOUT, TM_TIMEOUT) hold from reset on,
        with TICK at least 256 and TM_TIMEOUT at least 1
-     - ``tag_live``, ``tm_retire``
+     - ``tm_retire``
      - ``timer_range_a`` for the range. The settings are written only while
        the engine is idle
    * - Request fields of a slot do not change while the slot is busy, and the
        escalation slot has no doorbell
-     - ``tag_live``, ``tm_retire``
+     - ``tm_retire``
      - ``slot_req_stable_a``, ``esc_doorbell_a``
    * - A lost grant names a tag in range
-     - ``tag_live``, ``tm_retire``
+     - ``tm_retire``
      - ``grant_lost_range_a``
    * - The grant channel holds a grant until it is taken. Grants of a tag are
        contiguous from offset 0, at least one byte long, and end within

@@ -1,94 +1,49 @@
-// Proof harness for tag allocation against the live flags in recovery.
+// Proof harness for the tag allocator handing out only tags that are not live.
 module mo_fv_tag_live
   import mo_pkg::*;
 #(
     parameter mo_cfg_t Cfg = MoSmallCfg,
     localparam int unsigned NumTags = Cfg.NumTags
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic     clk_i,
+    input logic     rst_ni,
     input glb_cfg_t glb_cfg_i,
 
     // Fetcher side
     input logic sqe_valid_i,
     input sqe_t sqe_i,
 
-    // Readies of the receive and DMA tables
-    input logic tables_ready_i,
+    // Readies of recovery and the receive and DMA tables
+    input logic alloc_ready_i,
 
     // Context reads
     input logic ctx_rd_valid_i,
     input tag_t ctx_rd_tag_i,
 
-    // Recovery inputs
-    input logic                        cmd_sent_valid_i,
-    input tag_t                        cmd_sent_tag_i,
-    input logic                        cmd_done_valid_i,
-    input tag_t                        cmd_done_tag_i,
-    input logic                        cmd_done_dropped_i,
-    input logic                        answer_valid_i,
-    input answer_t                     answer_i,
-    input logic     [NumTagErrSrc-1:0] tag_err_valid_i,
-    input tag_err_t [NumTagErrSrc-1:0] tag_err_i,
-    input logic     [     NumTags-1:0] dma_busy_i,
-    input logic     [     NumTags-1:0] grant_held_i,
-
     // Completion writer side
-    input logic retire_ready_i,
     input logic free_valid_i,
-    input tag_t free_tag_i,
-
-    // Task management
-    input tm_slot_req_t [Cfg.NumTmSlots-1:0] tm_slot_req_i,
-    input logic         [Cfg.NumTmSlots-1:0] tm_doorbell_i,
-    input logic                              tm_resp_valid_i,
-    input tm_resp_t                          tm_resp_i,
-    input logic                              grant_lost_valid_i,
-    input tag_t                              grant_lost_tag_i,
-    input logic                              tm_req_ready_i,
-    input logic                              tm_cpl_ready_i
+    input tag_t free_tag_i
 );
 
-  localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
   localparam int unsigned TagIdxWidth = $clog2(NumTags);
+  localparam int unsigned FreeRing = NumTags - 1;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
 
-  logic                             sqe_ready;
-  logic                             alloc_valid;
-  logic                             alloc_ready;
-  logic                             alloc_fire;
-  logic                             tm_alloc_ready;
-  alloc_t                           alloc;
   // verilator lint_off UNUSEDSIGNAL
-  logic                             ctx_rd_ready;
-  logic                             ctx_rsp_valid;
-  ctx_t                             ctx_rsp;
-  logic                             tag_idle;
-  logic            [   NumTags-1:0] answered;
-  logic            [   NumTags-1:0] aborting;
-  logic            [   NumTags-1:0] rtt_block;
-  logic            [   NumTags-1:0] cmd_drop;
-  logic                             tm_req_valid;
-  tm_req_t                          tm_req;
-  logic                             cmd_hold;
-  logic                             tm_cpl_valid;
-  tm_cpl_t                          tm_cpl;
-  logic                             fatal;
-  logic                             tm_idle;
-  logic                             late;
-  logic                             err_valid;
-  err_ev_t                          err;
+  logic   sqe_ready;
+  logic   ctx_rd_ready;
+  logic   ctx_rsp_valid;
+  ctx_t   ctx_rsp;
+  logic   tag_idle;
   // verilator lint_on UNUSEDSIGNAL
-  tm_slot_status_t [NumTmSlots-1:0] tm_status;
-  logic            [   NumTags-1:0] live;
-  logic                             retire_valid;
-  retire_t                          retire;
+  logic   alloc_valid;
+  logic   alloc_fire;
+  alloc_t alloc;
 
-  assign alloc_ready = tm_alloc_ready && tables_ready_i;
-  assign alloc_fire  = alloc_valid && alloc_ready;
+  assign alloc_fire = alloc_valid && alloc_ready_i;
 
-  // UNITS
+  // UNIT
   mo_tag #(
       .Cfg(Cfg)
   ) u_tag (
@@ -99,7 +54,7 @@ module mo_fv_tag_live
       .sqe_ready_o    (sqe_ready),
       .sqe_i          (sqe_i),
       .alloc_valid_o  (alloc_valid),
-      .alloc_ready_i  (alloc_ready),
+      .alloc_ready_i  (alloc_ready_i),
       .alloc_o        (alloc),
       .ctx_rd_valid_i (ctx_rd_valid_i),
       .ctx_rd_ready_o (ctx_rd_ready),
@@ -109,57 +64,6 @@ module mo_fv_tag_live
       .free_valid_i   (free_valid_i),
       .free_tag_i     (free_tag_i),
       .idle_o         (tag_idle)
-  );
-
-  mo_tm #(
-      .Cfg(Cfg)
-  ) u_tm (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .glb_cfg_i         (glb_cfg_i),
-      .tm_slot_req_i     (tm_slot_req_i),
-      .tm_doorbell_i     (tm_doorbell_i),
-      .tm_status_o       (tm_status),
-      .alloc_valid_i     (alloc_fire),
-      .alloc_ready_o     (tm_alloc_ready),
-      .alloc_i           (alloc),
-      .cmd_sent_valid_i  (cmd_sent_valid_i),
-      .cmd_sent_tag_i    (cmd_sent_tag_i),
-      .cmd_done_valid_i  (cmd_done_valid_i),
-      .cmd_done_tag_i    (cmd_done_tag_i),
-      .cmd_done_dropped_i(cmd_done_dropped_i),
-      .answer_valid_i    (answer_valid_i),
-      .answer_i          (answer_i),
-      .tag_err_valid_i   (tag_err_valid_i),
-      .tag_err_i         (tag_err_i),
-      .tm_resp_valid_i   (tm_resp_valid_i),
-      .tm_resp_i         (tm_resp_i),
-      .grant_lost_valid_i(grant_lost_valid_i),
-      .grant_lost_tag_i  (grant_lost_tag_i),
-      .dma_busy_i        (dma_busy_i),
-      .grant_held_i      (grant_held_i),
-      .live_o            (live),
-      .answered_o        (answered),
-      .aborting_o        (aborting),
-      .rtt_block_o       (rtt_block),
-      .cmd_drop_o        (cmd_drop),
-      .tm_req_valid_o    (tm_req_valid),
-      .tm_req_ready_i    (tm_req_ready_i),
-      .tm_req_o          (tm_req),
-      .cmd_hold_o        (cmd_hold),
-      .tm_cpl_valid_o    (tm_cpl_valid),
-      .tm_cpl_ready_i    (tm_cpl_ready_i),
-      .tm_cpl_o          (tm_cpl),
-      .fatal_o           (fatal),
-      .idle_o            (tm_idle),
-      .late_o            (late),
-      .err_valid_o       (err_valid),
-      .err_o             (err),
-      .retire_valid_o    (retire_valid),
-      .retire_ready_i    (retire_ready_i),
-      .retire_o          (retire),
-      .free_valid_i      (free_valid_i),
-      .free_tag_i        (free_tag_i)
   );
 
   // RESET
@@ -175,55 +79,111 @@ module mo_fv_tag_live
     end
   end
 
-  // TASK MANAGEMENT INPUTS
-  mo_fv_tm_env #(
-      .Cfg(Cfg)
-  ) u_env (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .glb_cfg_i         (glb_cfg_i),
-      .tm_slot_req_i     (tm_slot_req_i),
-      .tm_doorbell_i     (tm_doorbell_i),
-      .tm_status_i       (tm_status),
-      .grant_lost_valid_i(grant_lost_valid_i),
-      .grant_lost_tag_i  (grant_lost_tag_i)
-  );
-
-  // TAKEN RETIRE RECORDS
-  // The completion writer frees only a tag whose record it has taken and not
-  // yet freed. That writer checks the same rule as tag_linked_once_a and free_held_a.
-  logic [NumTags-1:0] taken_q;
-  logic               retire_fire;
-
-  assign retire_fire = retire_valid && retire_ready_i;
+  // LIVE TAGS
+  // A tag is live from its allocation until its free, which is the rule the live
+  // flags of recovery follow, as mo_fv_tm_retire proves. The completion writer frees
+  // only a live tag, once.
+  logic [NumTags-1:0] live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q <= '0;
+      live_q <= '0;
     end else begin
       if (free_valid_i) begin
-        taken_q[tag_idx_t'(free_tag_i)] <= 1'b0;
+        live_q[tag_idx_t'(free_tag_i)] <= 1'b0;
       end
-      if (retire_fire) begin
-        taken_q[tag_idx_t'(retire.tag)] <= 1'b1;
+      if (alloc_fire) begin
+        live_q[tag_idx_t'(alloc.tag)] <= 1'b1;
       end
     end
   end
 
   always_comb begin
     if (rst_ni && free_valid_i) begin
-      assume (32'(free_tag_i) < NumTags && taken_q[tag_idx_t'(free_tag_i)]);
+      assume (32'(free_tag_i) < NumTags && live_q[tag_idx_t'(free_tag_i)]);
     end
   end
 
   // PROPERTIES
-  // Allocation only of a tag that is not live, and free only of a live one
   always_ff @(posedge clk_i) begin
     if (rst_ni && alloc_fire) begin
-      alloc_not_live : assert (32'(alloc.tag) < NumTags && !live[tag_idx_t'(alloc.tag)]);
+      alloc_not_live : assert (32'(alloc.tag) < NumTags && !live_q[tag_idx_t'(alloc.tag)]);
     end
-    if (rst_ni && retire_valid) begin
-      retire_live : assert (32'(retire.tag) < NumTags && live[tag_idx_t'(retire.tag)]);
+  end
+
+  // INVARIANTS
+  // Every tag is in exactly one place: not yet handed out, in the free list, in the
+  // allocation slice or live.
+  localparam int unsigned NumPlaces = 4 + NumTags;
+
+  tag_t              free_tag   [NumTags];
+  logic        [2:0] free_count;
+  int unsigned       occurrences[NumTags];
+
+  assign free_count = u_tag.u_free_fifo.count_q;
+
+  always_comb begin
+    int unsigned slot;
+    free_tag[0] = u_tag.u_free_fifo.out_data_q;
+    for (int unsigned k = 1; k < NumTags; k++) begin
+      slot = 32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q) + k - 1;
+      if (slot >= FreeRing) begin
+        slot = slot - FreeRing;
+      end
+      free_tag[k] = u_tag.u_free_fifo.gen_ring.ring_q[slot[1:0]];
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_place
+    logic [NumPlaces-1:0] here;
+
+    assign here[0] = 32'(u_tag.fresh_q) <= t;
+    assign here[1] = u_tag.u_alloc_slice.main_valid_q
+                  && u_tag.u_alloc_slice.main_data_q.tag == tag_t'(t);
+    assign here[2] = u_tag.u_alloc_slice.skid_valid_q
+                  && u_tag.u_alloc_slice.skid_data_q.tag == tag_t'(t);
+    assign here[3] = live_q[t];
+    for (genvar k = 0; k < NumTags; k++) begin : gen_free
+      assign here[4+k] = k < 32'(free_count) && free_tag[k] == tag_t'(t);
+    end
+
+    assign occurrences[t] = $countones(here);
+
+    always_comb begin
+      if (rst_ni) begin
+        tag_placed : assert (occurrences[t] == 1);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumTags; k++) begin : gen_free_check
+    always_comb begin
+      if (rst_ni && k < 32'(free_count)) begin
+        free_range : assert (32'(free_tag[k]) < NumTags);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      fresh_range : assert (32'(u_tag.fresh_q) <= NumTags);
+      free_fifo :
+      assert (32'(free_count) <= NumTags
+              && free_count == 3'(u_tag.u_free_fifo.gen_ring.ring_count_q)
+                               + 3'(u_tag.u_free_fifo.out_valid_q)
+              && u_tag.u_free_fifo.out_valid_q == (free_count != '0)
+              && 32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q) < FreeRing
+              && 32'(u_tag.u_free_fifo.gen_ring.wr_ptr_q) < FreeRing
+              && 32'(u_tag.u_free_fifo.gen_ring.wr_ptr_q)
+                 == (32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q)
+                     + 32'(u_tag.u_free_fifo.gen_ring.ring_count_q)) % FreeRing);
+      slice_order : assert (!u_tag.u_alloc_slice.skid_valid_q || u_tag.u_alloc_slice.main_valid_q);
+      if (u_tag.u_alloc_slice.main_valid_q) begin
+        slice_main_range : assert (32'(u_tag.u_alloc_slice.main_data_q.tag) < NumTags);
+      end
+      if (u_tag.u_alloc_slice.skid_valid_q) begin
+        slice_skid_range : assert (32'(u_tag.u_alloc_slice.skid_data_q.tag) < NumTags);
+      end
     end
   end
 
@@ -242,7 +202,7 @@ module mo_fv_tag_live
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover_alloc_reused : cover (alloc_fire && freed_once_q[tag_idx_t'(alloc.tag)]);
-      cover_all_live : cover (live == '1);
+      cover_all_live : cover (live_q == '1);
     end
   end
 

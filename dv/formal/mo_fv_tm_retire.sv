@@ -288,8 +288,10 @@ module mo_fv_tm_retire
                             && retire.sq_id == sq_id_q && retire.cmd_id == cmd_id_q);
       end
       if (life_q && picked_q) begin
-        drained_until_free : assert (!dma_busy_i[watch_q] && live[watch_q]);
+        drained_until_free : assert (!dma_busy_i[watch_q]);
       end
+      // The live flag follows allocation and free
+      live_follows : assert (live[watch_q] == life_q);
     end
   end
 
