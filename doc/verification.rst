@@ -18,6 +18,9 @@ one segment. The solver picks them and holds them for the whole trace, so a
 pass covers every tag and every offset. Each harness has cover statements that
 show its antecedents can happen, and these run as their own jobs.
 
+The proofs need SymbiYosys, Yosys with its ``read_slang`` front end (and the
+``yosys-abc`` it ships), yices and bitwuzla on the path.
+
 ``make formal`` runs every job into ``$(BUILD)/formal``, ``JOBS`` at a time,
 and prints one line per job with its result and run time. It fails if a proof
 fails, times out (900 s per job by default, ``FORMAL_TIMEOUT``), cannot find
