@@ -71,7 +71,7 @@ module tb_axi_mem (
         tb_log::error($sformatf("axi: strobe on lane %0d below the start address 0x%0h", lane, burst.address));
         continue;
       end
-      if (!g_mem.writable(address)) begin
+      if (!(g_perf_monitor != null && g_perf_monitor.covers_write(address)) && !g_mem.writable(address)) begin
         tb_log::error($sformatf("axi: write to 0x%0h, which no command or queue owns", address));
         continue;
       end
@@ -187,7 +187,9 @@ module tb_axi_mem (
           b_burst = response_q[index];
           response_q.delete(index);
           if (b_burst.resp == 2'b00)
-            foreach (b_burst.write_address[i]) g_mem.write8(b_burst.write_address[i], b_burst.write_value[i]);
+            foreach (b_burst.write_address[i])
+              if (g_perf_monitor == null || !g_perf_monitor.take_write(b_burst.write_address[i], b_burst.write_value[i]))
+                g_mem.write8(b_burst.write_address[i], b_burst.write_value[i]);
           rsp_o.b.id <= b_burst.id;
           rsp_o.b.resp <= b_burst.resp;
         end

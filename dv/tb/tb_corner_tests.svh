@@ -593,10 +593,10 @@
     wait_delivered();
     expect_log(8'h15, header_task.tag, -1, 1, "a header cut short");
 
-    // Data In cut short: missing bytes land as zeros and the offset moves on
+    // Data In cut short: host bytes past the cut keep their values and the offset moves on
     packet = device.make_data_in(read_task, 4096);
     packet.bytes = packet.bytes[0:HeaderBytes+1000-1];
-    for (int i = 1000; i < 4096; i++) short_read.read_data[i] = 8'h00;
+    for (int i = 1000; i < 4096; i++) short_read.read_data[i] = tb_mem::background(short_read.address_of(i));
     device.push(packet);
     device.push(device.make_data_in(read_task, 4096));
     device.push(device.make_answer(read_task));
@@ -770,3 +770,5 @@
     wait_irq(3, 1'b0, 10, "after the head doorbell");
     finish(20000);
   endtask
+
+  `include "tb_path_tests.svh"

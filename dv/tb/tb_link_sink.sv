@@ -30,7 +30,7 @@ module tb_link_sink (
     end else if (length != HeaderBytes + packet.segment_length()) begin
       tb_log::error($sformatf("link tx: packet of %0d bytes, header declares %0d data bytes: %s",
                               length, packet.segment_length(), packet.describe()));
-    end else begin
+    end else if (g_perf_monitor == null || !g_perf_monitor.take_packet(packet)) begin
       g_device.host_packet(packet);
     end
     packet = new();

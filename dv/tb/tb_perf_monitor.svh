@@ -4,7 +4,24 @@ class tb_perf_monitor;
     bit [31:0] offset;
     longint unsigned cycle;
     bit clear;                               // no Data Out was queued or in flight
+    longint unsigned host_address;           // first host byte of the grant, 0 if unknown
+    longint unsigned read_serial;            // Data Out read that fetches that byte, 0 before its AR
+    longint unsigned ar_cycle;
+    longint unsigned r_cycle;                // first R beat of that read, 0 before it
   } grant_t;
+
+  typedef struct {
+    longint unsigned serial;
+    longint unsigned cycle;
+  } read_t;
+
+  typedef struct {
+    bit [7:0] kind;
+    bit [7:0] tag;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    int unsigned beats;
+  } packet_t;
 
   longint unsigned cycle;
   bit enabled;
@@ -15,8 +32,12 @@ class tb_perf_monitor;
   bit [7:0] rx_tag;
   bit [31:0] rx_offset;
   bit [31:0] rx_count;
+  longint unsigned rx_first;
   longint unsigned rx_valid_cycles;
   longint unsigned rx_low_cycles;
+  bit log_rx;                                // keep every packet and every stalled cycle
+  packet_t rx_packets[$];
+  longint unsigned rx_stalls[$];
 
   // TRANSMIT STREAM
   int unsigned tx_beat;
@@ -30,22 +51,44 @@ class tb_perf_monitor;
   bit dout_seen;
 
   // MEMORY READ LATENCY
-  longint unsigned read_issued[16][$];       // AR handshake cycles by ID
+  read_t read_issued[16][$];                 // AR handshakes by ID, oldest first
   bit read_started[16];
+  longint unsigned read_serial;
   int unsigned memory_latency;               // fewest cycles from AR to the first R beat
 
   // GRANT LATENCY
   grant_t grants[$];                         // RTTs whose first Data Out has not left
   longint unsigned open_bytes;               // granted on the link, not yet sent
   int unsigned latencies[$];                 // RTTs that met an idle transmit path
+  int unsigned engine_latencies[$];          // the same RTTs without the memory's own time
   int unsigned busy_samples;
+
+  // PACKETS TAKEN FROM THE TRANSMIT STREAM
+  bit take_queries;
+  tb_upiu query_requests[$];
+  tb_cmd stream_write;                       // its Data Out is checked here, not stored by the device
+  int unsigned stream_segment;
+  longint unsigned stream_write_packets;
+
+  // DATA WRITES TAKEN FROM THE MEMORY MODEL
+  tb_cmd stream_read;                        // its data is checked here, not stored in host memory
+  local longint unsigned stream_low;
+  local longint unsigned stream_high;
+  local longint unsigned stream_start[$];    // transfer position of each entry
+  bit stream_landed[];
+  longint unsigned stream_bytes;
+  longint unsigned stream_rewrites;
+  longint unsigned stream_mismatches;
 
   function void clear();
     rx_valid_cycles = 0;
     rx_low_cycles = 0;
+    rx_packets.delete();
+    rx_stalls.delete();
     dout_beats = 0;
     dout_seen = 1'b0;
     latencies.delete();
+    engine_latencies.delete();
     busy_samples = 0;
     memory_latency = 0;
   endfunction
@@ -60,13 +103,29 @@ class tb_perf_monitor;
     if (req.r_ready && rsp.r_valid) begin
       int id = int'(rsp.r.id);
       if (!read_started[id] && read_issued[id].size() > 0) begin
-        int unsigned latency = int'(cycle - read_issued[id].pop_front());
+        read_t read = read_issued[id].pop_front();
+        int unsigned latency = int'(cycle - read.cycle);
         if (enabled && (memory_latency == 0 || latency < memory_latency)) memory_latency = latency;
+        foreach (grants[i]) if (grants[i].read_serial == read.serial && grants[i].r_cycle == 0) grants[i].r_cycle = cycle;
         read_started[id] = 1'b1;
       end
       if (rsp.r.last) read_started[id] = 1'b0;
     end
-    if (req.ar_valid && rsp.ar_ready) read_issued[int'(req.ar.id)].push_back(cycle);
+    if (req.ar_valid && rsp.ar_ready) begin
+      read_t read;
+      longint unsigned low = 64'(req.ar.addr) & ~64'hF;
+      longint unsigned high = low + (64'(req.ar.len) + 64'd1) * 64'd16;
+      read.serial = ++read_serial;
+      read.cycle = cycle;
+      read_issued[int'(req.ar.id)].push_back(read);
+      foreach (grants[i]) begin
+        if (grants[i].read_serial == 0 && grants[i].host_address != 0
+            && grants[i].host_address >= low && grants[i].host_address < high) begin
+          grants[i].read_serial = read.serial;
+          grants[i].ar_cycle = cycle;
+        end
+      end
+    end
   endfunction
 
   function void sample(bit rst_n, bit rx_valid, bit rx_ready, bit [63:0] rx_data, bit rx_last,
@@ -104,23 +163,32 @@ class tb_perf_monitor;
 
     if (rx_valid && enabled) begin
       rx_valid_cycles++;
-      if (!rx_ready) rx_low_cycles++;
+      if (!rx_ready) begin
+        rx_low_cycles++;
+        if (log_rx) rx_stalls.push_back(cycle);
+      end
     end
     if (rx_valid && rx_ready) begin
       if (rx_beat == 0) begin
         rx_type = rx_data[7:0];
         rx_tag = rx_data[31:24];
+        rx_first = cycle;
       end
       if (rx_beat == 2) begin
         rx_offset = rx_data[31:0];
         rx_count = rx_data[63:32];
       end
+      if (rx_last && log_rx) rx_packets.push_back('{rx_type, rx_tag, rx_first, cycle, rx_beat + 1});
       if (rx_last && rx_type == TypeRtt) begin
         grant_t grant;
         grant.tag = rx_tag;
         grant.offset = rx_offset;
         grant.cycle = cycle;
         grant.clear = open_bytes == 0;
+        grant.host_address = grant_address(rx_tag, rx_offset);
+        grant.read_serial = 0;
+        grant.ar_cycle = 0;
+        grant.r_cycle = 0;
         grants.push_back(grant);
         open_bytes += 64'(rx_count);
       end
@@ -128,13 +196,25 @@ class tb_perf_monitor;
     end
   endfunction
 
-  // The first Data Out of a grant carries the grant's tag and offset.
+  local function longint unsigned grant_address(bit [7:0] tag, bit [31:0] offset);
+    if (g_device == null || !g_device.live.exists(int'(tag))) return 0;
+    return g_device.live[int'(tag)].cmd.address_of(offset);
+  endfunction
+
+  // The first Data Out of a grant carries the grant's tag and offset. The
+  // engine's own part runs from the RTT to the AR of the read that fetches
+  // the grant's first byte, and from that read's first R beat to the header.
   local function void match_grant(bit [7:0] tag, bit [31:0] offset, longint unsigned start);
     foreach (grants[i]) begin
       if (grants[i].tag == tag && grants[i].offset == offset) begin
         if (enabled) begin
-          if (grants[i].clear) latencies.push_back(int'(start - grants[i].cycle));
-          else busy_samples++;
+          if (grants[i].clear) begin
+            latencies.push_back(int'(start - grants[i].cycle));
+            if (grants[i].r_cycle != 0 && grants[i].r_cycle <= start)
+              engine_latencies.push_back(int'(grants[i].ar_cycle - grants[i].cycle) + int'(start - grants[i].r_cycle));
+          end else begin
+            busy_samples++;
+          end
         end
         grants.delete(i);
         return;
@@ -142,10 +222,19 @@ class tb_perf_monitor;
     end
   endfunction
 
-  function int unsigned worst_latency();
+  // RESULTS
+  static function int unsigned most(const ref int unsigned values[$]);
     int unsigned worst = 0;
-    foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+    foreach (values[i]) if (values[i] > worst) worst = values[i];
     return worst;
+  endfunction
+
+  function int unsigned worst_latency();
+    return most(latencies);
+  endfunction
+
+  function int unsigned worst_engine_latency();
+    return most(engine_latencies);
   endfunction
 
   function int unsigned best_latency();
@@ -168,5 +257,108 @@ class tb_perf_monitor;
   function real dout_fill_percent();
     if (!dout_seen) return 0.0;
     return 100.0 * real'(dout_beats) / real'(dout_last - dout_first + 1);
+  endfunction
+
+  // Stalled receive cycles after the given cycle, up to and including the last one
+  function int unsigned stalls_between(longint unsigned after, longint unsigned last);
+    int unsigned count = 0;
+    foreach (rx_stalls[i]) if (rx_stalls[i] > after && rx_stalls[i] <= last) count++;
+    return count;
+  endfunction
+
+  // TRANSMIT TAP
+  // Returns 1 when the packet is handled here and must not reach the device model.
+  function bit take_packet(tb_upiu packet);
+    if (take_queries && packet.kind() == TypeQueryRequest) begin
+      query_requests.push_back(packet);
+      return 1'b1;
+    end
+    if (stream_write != null && packet.kind() == TypeDataOut && g_device.live.exists(int'(packet.tag()))
+        && g_device.live[int'(packet.tag())].cmd == stream_write) begin
+      check_stream_data_out(g_device.live[int'(packet.tag())], packet);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The same rules as the device model applies to Data Out, without keeping
+  // the data, because a 32 MiB transfer would not fit its storage.
+  local function void check_stream_data_out(tb_dev_task task_state, tb_upiu packet);
+    int unsigned offset = packet.word2();
+    int unsigned length = packet.segment_length();
+    int unsigned grant_left;
+    int unsigned wrong = 0;
+    stream_write_packets++;
+    if (task_state.grant_end.size() == 0 || offset != task_state.received) begin
+      tb_log::error($sformatf("stream: Data Out tag %0d offset %0d, expected %0d with %0d grants open",
+                              packet.tag(), offset, task_state.received, task_state.grant_end.size()));
+      return;
+    end
+    grant_left = task_state.grant_end[0] - offset;
+    tb_log::check(length == (grant_left < stream_segment ? grant_left : stream_segment) && packet.data_bytes() == length,
+                  $sformatf("stream: Data Out tag %0d offset %0d declares %0d and carries %0d bytes, grant has %0d left",
+                            packet.tag(), offset, length, packet.data_bytes(), grant_left));
+    if (length > grant_left) return;
+    for (int unsigned i = 0; i < length; i++)
+      if (packet.data(int'(i)) != stream_write.write_data[offset + i]) wrong++;
+    tb_log::check(wrong == 0, $sformatf("stream: Data Out tag %0d offset %0d has %0d wrong bytes", packet.tag(), offset, wrong));
+    task_state.received += length;
+    stream_write.data_out_bytes = task_state.received;
+    if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
+  endfunction
+
+  // MEMORY TAP
+  // The entries of the watched read must lie in rising address order.
+  function void watch_read(tb_cmd cmd);
+    longint unsigned position = 0;
+    stream_read = cmd;
+    stream_start.delete();
+    foreach (cmd.entries[e]) begin
+      stream_start.push_back(position);
+      position += 64'(cmd.entries[e].length);
+    end
+    stream_low = cmd.entries[0].address;
+    stream_high = cmd.entries[cmd.entries.size() - 1].address + 64'(cmd.entries[cmd.entries.size() - 1].length);
+    stream_landed = new[position];
+    stream_bytes = 0;
+    stream_rewrites = 0;
+    stream_mismatches = 0;
+  endfunction
+
+  local function int entry_of(longint unsigned address);
+    int low = 0;
+    int high = stream_read.entries.size() - 1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (stream_read.entries[middle].address <= address) low = middle;
+      else high = middle - 1;
+    end
+    if (address < stream_read.entries[low].address
+        || address >= stream_read.entries[low].address + 64'(stream_read.entries[low].length)) return -1;
+    return low;
+  endfunction
+
+  function bit covers_write(longint unsigned address);
+    if (stream_read == null || address < stream_low || address >= stream_high) return 1'b0;
+    return entry_of(address) >= 0;
+  endfunction
+
+  // Called when the memory model applies a write, in place of storing it
+  function bit take_write(longint unsigned address, bit [7:0] value);
+    int entry;
+    longint unsigned position;
+    if (!covers_write(address)) return 1'b0;
+    entry = entry_of(address);
+    position = stream_start[entry] + (address - stream_read.entries[entry].address);
+    if (position >= 64'(stream_read.read_data.size()) || value != stream_read.read_data[position]) begin
+      if (stream_mismatches == 0)
+        tb_log::error($sformatf("stream: read byte %0d at 0x%0h written as 0x%02x, expected 0x%02x", position, address, value,
+                                position < 64'(stream_read.read_data.size()) ? stream_read.read_data[position] : 8'h00));
+      stream_mismatches++;
+    end
+    if (stream_landed[position]) stream_rewrites++;
+    else stream_bytes++;
+    stream_landed[position] = 1'b1;
+    return 1'b1;
   endfunction
 endclass

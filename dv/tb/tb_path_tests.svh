@@ -1,0 +1,245 @@
+  task run_path(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "din_cut_short": din_cut_short();
+      "query_read_write": query_read_write();
+      "xfer_32mib": xfer_32mib();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // HELPERS
+  // Entries of the given lengths at odd addresses, with source data for a write
+  function void small_scatter(tb_cmd cmd, int unsigned lengths[$]);
+    foreach (lengths[e]) begin
+      tb_sg_entry entry = new(g_mem.allocate(64'(lengths[e]) + 64'd1, 2, 0) + 64'd1, lengths[e]);
+      cmd.entries.push_back(entry);
+      if (cmd.desc.direction == DirWrite) begin
+        for (int unsigned i = 0; i < lengths[e]; i++) begin
+          bit [7:0] value = rng.byte_value();
+          g_mem.write8(entry.address + 64'(i), value);
+          cmd.write_data.push_back(value);
+        end
+      end
+    end
+    write_scatter(cmd);
+  endfunction
+
+  function void write_scatter(tb_cmd cmd);
+    bit [7:0] bytes[$];
+    cmd.desc.scatter_count = 16'(cmd.entries.size());
+    cmd.desc.scatter_address = g_mem.allocate(64'(cmd.entries.size()) * 64'(ScatterEntryBytes), 16, 0);
+    foreach (cmd.entries[e]) begin
+      cmd.entries[e].encode(bytes);
+      g_mem.write_bytes(cmd.desc.scatter_address + 64'(e) * 64'(ScatterEntryBytes), bytes);
+    end
+  endfunction
+
+  function tb_perf_monitor watch_ports();
+    tb_perf_monitor monitor = new();
+    monitor.enabled = 1'b1;
+    g_perf_monitor = monitor;
+    return monitor;
+  endfunction
+
+  // DATA IN CUT SHORT
+  // The cut packet declares 32 KiB and ends after its first data beat while
+  // a second read streams. Stalls are counted as receive valid cycles with
+  // ready low, from the last beat of the cut packet to the last beat of the
+  // Data In behind it, and may not exceed the 16 W beats of one 256-byte
+  // AXI burst.
+  task din_cut_short();
+    localparam int unsigned CutBytes = 8;
+    localparam int unsigned DeclaredBytes = 32768;
+    localparam int unsigned BurstBeats = 16;
+    tb_perf_monitor monitor;
+    tb_cmd cut;
+    tb_cmd other;
+    tb_dev_task cut_task;
+    tb_dev_task other_task;
+    tb_upiu packet;
+    longint unsigned cut_end = 0;
+    longint unsigned next_end = 0;
+    int unsigned stalls;
+
+    monitor = watch_ports();
+    monitor.log_rx = 1'b1;
+    directed_setup();
+    cut = host.read10(0, 8'h00, take_lba(16), 16, 48);
+    cut.manual = 1'b1;
+    cut.expected_error = 8'h15;
+    other = host.read10(0, 8'h01, take_lba(32), 32, 48);
+    other.manual = 1'b1;
+    host.submit(cut);
+    host.submit(other);
+    wait_task(cut, cut_task);
+    wait_task(other, other_task);
+
+    // Host bytes past the cut keep their old values.
+    device.push(device.make_data_in(other_task, 16384));
+    packet = device.make_data_in(cut_task, DeclaredBytes);
+    packet.bytes = packet.bytes[0:HeaderBytes+CutBytes-1];
+    for (int unsigned i = CutBytes; i < DeclaredBytes; i++) cut.read_data[i] = tb_mem::background(cut.address_of(i));
+    device.push(packet);
+    device.push(device.make_data_in(other_task, 32768));
+    device.push(device.make_data_in(other_task, 32768));
+    device.push(device.make_data_in(cut_task, 65536 - cut_task.sent));
+    device.push(device.make_data_in(other_task, 131072 - other_task.sent));
+    device.push(device.make_answer(other_task));
+    device.push(device.make_answer(cut_task));
+    wait_delivered();
+    expect_log(8'h15, cut_task.tag, 1, 1, "a Data In cut short");
+    finish(200000);
+    expect_log_empty("a Data In cut short");
+
+    foreach (monitor.rx_packets[i]) begin
+      if (monitor.rx_packets[i].kind == TypeDataIn && monitor.rx_packets[i].tag == cut_task.tag && cut_end == 0) begin
+        cut_end = monitor.rx_packets[i].last_cycle;
+        if (i + 1 < monitor.rx_packets.size()) next_end = monitor.rx_packets[i + 1].last_cycle;
+      end
+    end
+    tb_log::check(cut_end != 0 && next_end != 0, "din_cut_short: the cut packet or the one behind it was not seen");
+    stalls = monitor.stalls_between(cut_end, next_end);
+    $display("measure din_cut_short rx_ready_low_cycles=%0d limit<=%0d (from the cut packet's last beat to the next packet's, %0d in the whole test)",
+             stalls, BurstBeats, monitor.rx_stalls.size());
+    tb_log::check(stalls <= BurstBeats, $sformatf("din_cut_short: receive held for %0d cycles after the cut packet, limit %0d",
+                                                   stalls, BurstBeats));
+    g_perf_monitor = null;
+  endtask
+
+  // QUERY AND NOP OUT
+  task query_read_write();
+    tb_perf_monitor monitor;
+    tb_cmd queries[$];
+    tb_cmd nop;
+    int unsigned answer_lengths[$] = '{40, 100, 0};
+    int unsigned cycles = 0;
+
+    monitor = watch_ports();
+    monitor.take_queries = 1'b1;
+    directed_setup();
+
+    // Two reads, the second with a response buffer shorter than its answer,
+    // and one write of 200 bytes from two entries
+    for (int i = 0; i < 3; i++) begin
+      bit write = i == 2;
+      tb_cmd cmd = host.new_command(0, 8'h00, 8'(8'h10 + i), 0, 0, write ? DirWrite : DirNone, 0, i == 1 ? 40 : 96);
+      cmd.desc.kind = 2'd1;
+      cmd.desc.query_function = write ? 8'h81 : 8'h01;
+      cmd.manual = 1'b1;
+      if (write) begin
+        cmd.desc.expected_length = 200;
+        small_scatter(cmd, '{77, 123});
+      end
+      queries.push_back(cmd);
+      host.submit(cmd);
+    end
+    nop = host.nop_out(0, 8'h03, 48);
+    host.submit(nop);
+
+    while (monitor.query_requests.size() < queries.size() && cycles < 20000) begin
+      @(negedge vif.clk);
+      cycles++;
+    end
+    tb_log::check(monitor.query_requests.size() == queries.size(),
+                  $sformatf("%0d Query Requests sent for %0d Query descriptors", monitor.query_requests.size(), queries.size()));
+
+    foreach (monitor.query_requests[r]) begin
+      tb_upiu request = monitor.query_requests[r];
+      int serial = int'(request.get32(28));
+      int index = -1;
+      tb_cmd cmd;
+      tb_upiu answer;
+      bit [7:0] payload[$];
+      foreach (queries[q]) if (queries[q].serial == serial) index = q;
+      if (index < 0) begin
+        tb_log::error($sformatf("Query Request with unknown serial %0d: %s", serial, request.describe()));
+        continue;
+      end
+      cmd = queries[index];
+      cmd.times_sent++;
+      tb_log::check(cmd.times_sent == 1, $sformatf("%s sent %0d times", cmd.describe(), cmd.times_sent));
+      tb_log::check(request.flags() == 8'h00 && request.lun() == 8'h00 && request.zero_bytes(5, 7),
+                    $sformatf("Query Request flags, LUN or bytes 5 to 7 not zero: %s", request.describe()));
+      tb_log::check(request.function_code() == cmd.desc.query_function,
+                    $sformatf("Query Request function 0x%02x, expected 0x%02x", request.function_code(), cmd.desc.query_function));
+      tb_log::check(request.word1() == cmd.desc.expected_length,
+                    $sformatf("Query Request word 1 is %0d, expected length %0d", request.word1(), cmd.desc.expected_length));
+      for (int i = 0; i < 16; i++)
+        tb_log::check(request.get8(16 + i) == cmd.desc.opaque[i],
+                      $sformatf("Query Request byte %0d is 0x%02x, expected 0x%02x", 16 + i, request.get8(16 + i), cmd.desc.opaque[i]));
+
+      // Where the data of a Query write travels is not specified, so only a
+      // read is held to an empty data segment.
+      if (cmd.desc.direction == DirWrite)
+        tb_log::info($sformatf("Query write of %0d bytes sent with a %0d-byte data segment", cmd.desc.expected_length, request.segment_length()));
+      else
+        tb_log::check(request.segment_length() == 0 && request.data_bytes() == 0,
+                      $sformatf("Query Request of a read declares %0d and carries %0d data bytes", request.segment_length(), request.data_bytes()));
+
+      answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, request.tag());
+      answer.bytes[4] = request.function_code();
+      answer.set_response(index == 2 ? 8'h05 : 8'h00);
+      for (int i = 16; i < 32; i++) answer.bytes[i] = 8'(i * 3 + index);
+      for (int unsigned i = 0; i < answer_lengths[index]; i++) payload.push_back(8'(i ^ 8'h5A));
+      if (payload.size() > 0) answer.set_data(payload);
+      cmd.answer = answer;
+      device.push(answer);
+    end
+    finish(100000);
+    expect_log_empty("Query and NOP OUT traffic");
+    g_perf_monitor = null;
+  endtask
+
+  // 32 MIB EACH WAY
+  // Data is checked as it lands or leaves instead of being stored, because
+  // host memory and the device model keep one map entry per byte.
+  function void stream_scatter(tb_cmd cmd, int unsigned bytes);
+    int unsigned left = bytes;
+    cmd.desc.expected_length = bytes;
+    while (left > 0) begin
+      int unsigned length = rng.chance(20) ? 4096 * rng.range(1, 32) : rng.range(1, 131071);
+      tb_sg_entry entry;
+      if (length > left) length = left;
+      left -= length;
+      entry = new(g_mem.allocate(64'(length) + 64'd16, 16, 0) + 64'(2 * rng.range(0, 7) + 1), length);
+      cmd.entries.push_back(entry);
+      if (cmd.desc.direction == DirWrite)
+        for (int unsigned i = 0; i < length; i++) cmd.write_data.push_back(tb_mem::background(entry.address + 64'(i)));
+    end
+    write_scatter(cmd);
+  endfunction
+
+  task xfer_32mib();
+    localparam int unsigned Bytes = 32 * 1024 * 1024;
+    localparam int unsigned Blocks = Bytes / 4096;
+    tb_perf_monitor monitor;
+    tb_cmd read_cmd;
+    tb_cmd write_cmd;
+
+    g_cfg.watchdog_cycles = 30_000_000;
+    monitor = watch_ports();
+    directed_setup();
+    device.grant_sizes = '{65536, 24576, 131072, 8192};
+    device.first_delay_max = 20;
+
+    read_cmd = host.new_command(0, OpRead10, 8'h00, take_lba(Blocks), Blocks, DirRead, 0, 64);
+    stream_scatter(read_cmd, Bytes);
+    read_cmd.skip_read_image = 1'b1;
+    monitor.watch_read(read_cmd);
+    write_cmd = host.new_command(0, OpWrite10, 8'h01, take_lba(Blocks), Blocks, DirWrite, 0, 64);
+    stream_scatter(write_cmd, Bytes);
+    monitor.stream_write = write_cmd;
+    monitor.stream_segment = device.dout_segment;
+    host.submit(read_cmd);
+    host.submit(write_cmd);
+    finish(25_000_000);
+
+    $display("measure xfer_32mib read_bytes=%0d write_bytes=%0d (%0d and %0d scatter entries, %0d Data In, %0d RTT, %0d Data Out, %0d read bytes written twice, %0d cycles)",
+             monitor.stream_bytes, write_cmd.data_out_bytes, read_cmd.entries.size(), write_cmd.entries.size(),
+             device.data_in_packets, device.rtt_packets, monitor.stream_write_packets, monitor.stream_rewrites, monitor.cycle);
+    tb_log::check(monitor.stream_bytes == 64'(Bytes) && monitor.stream_mismatches == 0,
+                  $sformatf("xfer_32mib: %0d of %0d read bytes landed, %0d wrong", monitor.stream_bytes, Bytes, monitor.stream_mismatches));
+    tb_log::check(write_cmd.data_out_bytes == Bytes, $sformatf("xfer_32mib: %0d of %0d write bytes sent", write_cmd.data_out_bytes, Bytes));
+    g_perf_monitor = null;
+  endtask
