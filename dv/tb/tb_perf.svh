@@ -165,6 +165,7 @@ class tb_perf extends tb_tests;
     int unsigned writes = LatencyWrites;
     int unsigned target;
     int unsigned worst;
+    int unsigned engine;
     tb_cmd cmds[$];
     perf_setup(queues, tag_limit);
     device.grant_limit = 1;
@@ -204,6 +205,16 @@ class tb_perf extends tb_tests;
     tb_log::check(monitor.latencies.size() > 0, $sformatf("%s: no RTT arrived with the transmit path idle", name));
     tb_log::check(monitor.grants.size() == 0, $sformatf("%s: %0d RTTs never saw their first Data Out", name, monitor.grants.size()));
     tb_log::check(worst <= target, $sformatf("%s: first Data Out %0d cycles after the RTT, target %0d", name, worst, target));
+
+    // Engine part alone: RTT to the AR of the read holding the grant's first
+    // byte, plus that read's first R beat to the Data Out header. In-order
+    // returns put earlier reads into the memory part, not this one.
+    engine = monitor.worst_engine_latency();
+    $display("measure %s order=%s engine_part_max=%0d target<=%0d (RTT to Data Out read AR plus first R beat to header, %0d of %0d idle RTTs matched)",
+             name, order, engine, LatencyMargin, monitor.engine_latencies.size(), monitor.latencies.size());
+    tb_log::check(monitor.engine_latencies.size() == monitor.latencies.size(),
+                  $sformatf("%s: %0d of %0d idle RTTs matched to their Data Out read", name, monitor.engine_latencies.size(), monitor.latencies.size()));
+    tb_log::check(engine <= LatencyMargin, $sformatf("%s: engine part of the first Data Out latency %0d cycles, target %0d", name, engine, LatencyMargin));
   endtask
 
   // WRITE FILL
