@@ -200,18 +200,20 @@ class tb_perf extends tb_tests;
     $display("measure %s order=%s first_dout_latency_max=%0d target<=%0d (memory latency %0d at the AXI port, min %0d, mean %.1f over %0d idle RTTs, %0d RTTs met other Data Out%s)",
              name, order, worst, target, monitor.memory_latency, monitor.best_latency(), monitor.mean_latency(),
              monitor.latencies.size(), monitor.busy_samples, busy ? $sformatf(", %0d background commands", background_commands) : "");
-    tb_log::check(monitor.memory_latency >= MemoryLatency,
-                  $sformatf("%s: memory latency %0d at the AXI port, the model is set to %0d", name, monitor.memory_latency, MemoryLatency));
-    tb_log::check(monitor.latencies.size() > 0, $sformatf("%s: no RTT arrived with the transmit path idle", name));
-    tb_log::check(monitor.grants.size() == 0, $sformatf("%s: %0d RTTs never saw their first Data Out", name, monitor.grants.size()));
-    tb_log::check(worst <= target, $sformatf("%s: first Data Out %0d cycles after the RTT, target %0d", name, worst, target));
 
     // Engine part alone: RTT to the AR of the read holding the grant's first
     // byte, plus that read's first R beat to the Data Out header. In-order
     // returns put earlier reads into the memory part, not this one.
     engine = monitor.worst_engine_latency();
-    $display("measure %s order=%s engine_part_max=%0d target<=%0d (RTT to Data Out read AR plus first R beat to header, %0d of %0d idle RTTs matched)",
-             name, order, engine, LatencyMargin, monitor.engine_latencies.size(), monitor.latencies.size());
+    $display("measure %s order=%s engine_part_max=%0d target<=%0d (RTT to Data Out read AR at most %0d, first R beat to header at most %0d, %0d of %0d idle RTTs matched)",
+             name, order, engine, LatencyMargin, tb_perf_monitor::most(monitor.ar_delays), tb_perf_monitor::most(monitor.header_delays),
+             monitor.engine_latencies.size(), monitor.latencies.size());
+
+    tb_log::check(monitor.memory_latency >= MemoryLatency,
+                  $sformatf("%s: memory latency %0d at the AXI port, the model is set to %0d", name, monitor.memory_latency, MemoryLatency));
+    tb_log::check(monitor.latencies.size() > 0, $sformatf("%s: no RTT arrived with the transmit path idle", name));
+    tb_log::check(monitor.grants.size() == 0, $sformatf("%s: %0d RTTs never saw their first Data Out", name, monitor.grants.size()));
+    tb_log::check(worst <= target, $sformatf("%s: first Data Out %0d cycles after the RTT, target %0d", name, worst, target));
     tb_log::check(monitor.engine_latencies.size() == monitor.latencies.size(),
                   $sformatf("%s: %0d of %0d idle RTTs matched to their Data Out read", name, monitor.engine_latencies.size(), monitor.latencies.size()));
     tb_log::check(engine <= LatencyMargin, $sformatf("%s: engine part of the first Data Out latency %0d cycles, target %0d", name, engine, LatencyMargin));

@@ -61,6 +61,8 @@ class tb_perf_monitor;
   longint unsigned open_bytes;               // granted on the link, not yet sent
   int unsigned latencies[$];                 // RTTs that met an idle transmit path
   int unsigned engine_latencies[$];          // the same RTTs without the memory's own time
+  int unsigned ar_delays[$];                 // RTT to the AR of its Data Out read
+  int unsigned header_delays[$];             // first R beat of that read to the Data Out header
   int unsigned busy_samples;
 
   // PACKETS TAKEN FROM THE TRANSMIT STREAM
@@ -89,6 +91,8 @@ class tb_perf_monitor;
     dout_seen = 1'b0;
     latencies.delete();
     engine_latencies.delete();
+    ar_delays.delete();
+    header_delays.delete();
     busy_samples = 0;
     memory_latency = 0;
   endfunction
@@ -210,8 +214,11 @@ class tb_perf_monitor;
         if (enabled) begin
           if (grants[i].clear) begin
             latencies.push_back(int'(start - grants[i].cycle));
-            if (grants[i].r_cycle != 0 && grants[i].r_cycle <= start)
-              engine_latencies.push_back(int'(grants[i].ar_cycle - grants[i].cycle) + int'(start - grants[i].r_cycle));
+            if (grants[i].r_cycle != 0 && grants[i].r_cycle <= start) begin
+              ar_delays.push_back(int'(grants[i].ar_cycle - grants[i].cycle));
+              header_delays.push_back(int'(start - grants[i].r_cycle));
+              engine_latencies.push_back(ar_delays[$] + header_delays[$]);
+            end
           end else begin
             busy_samples++;
           end
