@@ -49,7 +49,11 @@ class tb_tests;
       "malformed_packets": malformed_packets();
       "late_traffic": late_traffic();
       "interrupts": interrupts();
-      default: tb_log::error($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        run_path(name, found);
+        if (!found) tb_log::error($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 
