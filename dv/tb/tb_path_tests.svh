@@ -159,8 +159,10 @@
       cmd = queries[index];
       cmd.times_sent++;
       tb_log::check(cmd.times_sent == 1, $sformatf("%s sent %0d times", cmd.describe(), cmd.times_sent));
-      tb_log::check(request.flags() == 8'h00 && request.lun() == 8'h00 && request.zero_bytes(5, 7),
-                    $sformatf("Query Request flags, LUN or bytes 5 to 7 not zero: %s", request.describe()));
+      tb_log::check(request.flags() == (cmd.desc.direction == DirWrite ? 8'h02 : 8'h01),
+                    $sformatf("Query Request flags 0x%02x for %s", request.flags(), cmd.describe()));
+      tb_log::check(request.lun() == 8'h00 && request.zero_bytes(5, 7),
+                    $sformatf("Query Request LUN or bytes 5 to 7 not zero: %s", request.describe()));
       tb_log::check(request.function_code() == cmd.desc.query_function,
                     $sformatf("Query Request function 0x%02x, expected 0x%02x", request.function_code(), cmd.desc.query_function));
       tb_log::check(request.word1() == cmd.desc.expected_length,
@@ -169,13 +171,16 @@
         tb_log::check(request.get8(16 + i) == cmd.desc.opaque[i],
                       $sformatf("Query Request byte %0d is 0x%02x, expected 0x%02x", 16 + i, request.get8(16 + i), cmd.desc.opaque[i]));
 
-      // Where the data of a Query write travels is not specified, so only a
-      // read is held to an empty data segment.
-      if (cmd.desc.direction == DirWrite)
-        tb_log::info($sformatf("Query write of %0d bytes sent with a %0d-byte data segment", cmd.desc.expected_length, request.segment_length()));
-      else
-        tb_log::check(request.segment_length() == 0 && request.data_bytes() == 0,
-                      $sformatf("Query Request of a read declares %0d and carries %0d data bytes", request.segment_length(), request.data_bytes()));
+      // A write carries the scatter list's bytes in order, a read no data.
+      tb_log::check(request.segment_length() == cmd.desc.expected_length && request.data_bytes() == cmd.desc.expected_length,
+                    $sformatf("Query Request declares %0d and carries %0d data bytes, expected %0d for %s",
+                              request.segment_length(), request.data_bytes(), cmd.desc.expected_length, cmd.describe()));
+      for (int unsigned i = 0; i < cmd.write_data.size() && i < request.data_bytes(); i++) begin
+        if (request.data(int'(i)) != cmd.write_data[i]) begin
+          tb_log::error($sformatf("Query Request data byte %0d is 0x%02x, expected 0x%02x", i, request.data(int'(i)), cmd.write_data[i]));
+          break;
+        end
+      end
 
       answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, request.tag());
       answer.bytes[4] = request.function_code();
