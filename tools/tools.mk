@@ -106,3 +106,9 @@ pnr:
 	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route of $(PNR_TOP) failed"; exit 1; }
 	@$(PYTHON) tools/pnr_summary.py $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
+
+# MUTANTS
+# Each mutant is a different design, so its run gets no shared cache.
+MUTANT_SIM_FLAGS := --timescale 1ns/1ps --error-exit 1
+MUTANT_TOP_SIM = poppy sim -f $(TB_FILELIST) --top $(TB_TOP) $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_UNIT_SIM = poppy sim -f dv/unit/{bench}/tb_{bench}.f --top tb_{bench} $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
