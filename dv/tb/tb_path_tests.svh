@@ -222,7 +222,7 @@
     tb_cmd read_cmd;
     tb_cmd write_cmd;
 
-    g_cfg.watchdog_cycles = 30_000_000;
+    if (!$test$plusargs("WATCHDOG")) g_cfg.watchdog_cycles = 30_000_000;
     monitor = watch_ports();
     directed_setup();
     device.grant_sizes = '{65536, 24576, 131072, 8192};
