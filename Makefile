@@ -127,6 +127,70 @@ $(BUILD)/.dir:
 synth: check-filelist
 	$(call synth_run,mo_ufshc,$(RTL_FILELIST),$(SYNTH_UNITS))
 
+# COVERAGE
+# The top-level testbench and the unit benches are built again with line and
+# user coverage, every test list runs, and the merged points of the RTL are
+# scored against dv/coverage/exclusions.tsv.
+COV_DIR = $(BUILD)/coverage
+# Coverage counters keep Verilator from splitting some packed structs, which
+# it then reports as circular logic. No loop exists, so the warning is off here.
+COV_VFLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+COV_MIN ?= 90
+COV_RUN = dv/coverage/run_one.sh $(abspath $(COV_DIR))/data
+cov_unit_suites = $(foreach b,$(UNIT_BENCHES),--suite cov-unit-$(b) dv/unit/$(b)/testlist 0 \
+  '$(COV_RUN) $(COV_DIR)/unit/$(b)/tb_$(b) $(TB_RUN_FLAGS) {plusargs}')
+cov_top_suite = --suite cov-top $(COV_DIR)/testlist 0 '$(COV_RUN) $(COV_DIR)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {plusargs}'
+# The 32 MiB transfer runs the same lines as the shorter transfers for 4 Mi
+# cycles, so it is left out of the coverage run to keep it within CI time.
+COV_SKIP ?= xfer_32mib
+
+.PHONY: coverage coverage-build coverage-report
+
+coverage-build:
+	@mkdir -p $(COV_DIR)
+	@echo "build: $(TB_TOP) with coverage"
+	@verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module $(TB_TOP) -f $(TB_FILELIST) dv/coverage/mo_cov_points.sv \
+	  --Mdir $(COV_DIR)/tb -j $(JOBS) -o $(TB_TOP) > $(COV_DIR)/tb.build.log 2>&1 \
+	  || { tail -40 $(COV_DIR)/tb.build.log; echo "error: $(TB_TOP) does not build with coverage"; exit 1; }
+	@for bench in $(UNIT_BENCHES); do \
+	  echo "build: unit bench $$bench with coverage"; \
+	  verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module tb_$$bench -f dv/unit/$$bench/tb_$$bench.f \
+	    --Mdir $(COV_DIR)/unit/$$bench -j $(JOBS) -o tb_$$bench > $(COV_DIR)/unit_$$bench.build.log 2>&1 \
+	    || { tail -40 $(COV_DIR)/unit_$$bench.build.log; echo "error: unit bench $$bench does not build with coverage"; exit 1; }; \
+	done
+
+# Failing tests still leave their points out of the score, so the report runs
+# whatever the test result, and the target fails if either step fails.
+coverage: coverage-build
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs
+	@grep -v -E '^($(subst $(eval) ,|,$(strip $(COV_SKIP)))) ' $(TESTLIST) > $(COV_DIR)/testlist
+	@status=0; $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  --logdir $(COV_DIR)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY)) \
+	  $(cov_unit_suites) $(cov_top_suite) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; exit $$status
+
+coverage-report:
+	@ls $(COV_DIR)/data/*.dat >/dev/null 2>&1 || { echo "error: no coverage data in $(COV_DIR)/data"; exit 1; }
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	@verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	@$(PYTHON) dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.tsv \
+	  --points dv/coverage/points.tsv --min $(COV_MIN) --out $(COV_DIR)/report.txt
+
+# MUTANTS
+# Each mutant is applied to a copy of the tree and its test runs in the
+# simulator. MUTANT_TOP_SIM and MUTANT_UNIT_SIM come from the tools include,
+# with {bench}, {seed} and {plusargs} filled in per run.
+MUTANT_TIMEOUT ?= 600
+
+.PHONY: mutants mutants-draw
+
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw.py
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' $(if $(ONLY),--only $(ONLY))
+
 # MODELS
 model:
 	$(MAKE) -C dv/model model BUILD=$(abspath $(BUILD))/model
