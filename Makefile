@@ -134,7 +134,7 @@ synth: check-filelist
 COV_DIR = $(BUILD)/coverage
 # Coverage counters keep Verilator from splitting some packed structs, which
 # it then reports as circular logic. No loop exists, so the warning is off here.
-COV_VFLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+COV_VFLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT dv/coverage/coverage.vlt
 COV_MIN ?= 90
 COV_RUN = dv/coverage/run_one.sh $(abspath $(COV_DIR))/data
 cov_unit_suites = $(foreach b,$(UNIT_BENCHES),--suite cov-unit-$(b) dv/unit/$(b)/testlist 0 \

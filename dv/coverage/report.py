@@ -114,7 +114,7 @@ def main():
     if not lines:
         sys.exit(f"error: {args.data} holds no line points of the RTL, so coverage was not measured")
 
-    report = [f"{'file':36} {'lines':>15} {'branches':>15}"]
+    report = [f"{'file':36} {'lines':>19} {'branches':>19}"]
     total_lines = [0, 0]
     total_branches = [0, 0]
     for file in sorted(lines):
