@@ -967,7 +967,8 @@ Command timeout and escalation
 While CMD_TIMEOUT is nonzero, every live, unanswered command is timed from its
 allocation (or from the restart above). It expires between CMD_TIMEOUT and
 CMD_TIMEOUT + 2 ticks later, records error 0x44 on the tag (the first error
-wins) and logs 0x44 (source 6). The expired mark is cleared when the tag is
+wins) and logs 0x44 (source 6). With the smallest TICK the sweep of 256 tags
+can add up to 8 cycles to that window. The expired mark is cleared when the tag is
 answered or reallocated.
 
 Whenever slot 7 is idle it takes an expired, live, unanswered tag and runs a
@@ -1045,6 +1046,8 @@ Where task management meets other traffic
        results
    * - Task Management Request and a Data Out or Command waiting together
      - the Task Management Request goes first
+   * - INT_CAUSE write of 1 and a new event for the same bit in one cycle
+     - the bit stays set
    * - doorbell and the slot's own result in one cycle
      - the doorbell is ignored and logged, because the slot is still busy
    * - Command already offered on the transmit stream when a walk passes
