@@ -196,7 +196,8 @@ The engine sends these packets:
 - Command: flags bit 0 for a read, bit 1 for a write, the descriptor's LUN,
   the tag, data segment length 0, word 1 the expected length, bytes 16 to 31
   the CDB.
-- Query Request: flags bit 0 for a Query read and bit 1 for a Query write,
+- Query Request: flags bit 0 for a Query read (direction none, its data
+  returns in the Query Response) and bit 1 for a Query write,
   LUN 0, the tag, the descriptor's Query function in byte 4, word 1 the
   expected length, bytes 16 to 31 the descriptor's opaque bytes. A Query
   write carries its data in the request: the data segment length is the
