@@ -203,8 +203,11 @@ module mo_tx
     cmd_hdr = '0;
     cmd_hdr.task_tag = ctx_head.tag;
     case (ctx_head.ctx.kind)
+      // A Query read has direction none, because direction read fails the descriptor checks.
       DescQuery: begin
         cmd_hdr.upiu_type = UpiuQueryReq;
+        cmd_hdr.flags[FlagRead] = (ctx_head.ctx.dir != DirWrite);
+        cmd_hdr.flags[FlagWrite] = (ctx_head.ctx.dir == DirWrite);
         cmd_hdr.func = ctx_head.ctx.query_func;
         cmd_hdr.word1 = ctx_head.ctx.exp_len;
         {cmd_hdr.word5, cmd_hdr.word4, cmd_hdr.word3, cmd_hdr.word2} = ctx_head.ctx.opaque;
