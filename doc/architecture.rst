@@ -120,10 +120,11 @@ types are in ``mo_pkg``.
    * - ``cmd_sent``, ``cmd_done``
      - tx, tm
      - event
-     - ``cmd_sent`` on the first accepted beat of the tag's packet.
+     - ``cmd_sent`` in the first cycle the first beat of the tag's packet is
+       offered on the link, whether or not it is accepted.
        ``cmd_done`` when the builder no longer holds an entry for the tag,
        after the last beat or when the command is dropped because the tag is
-       aborting (``dropped`` set, no ``cmd_sent``).
+       aborting or answered (``dropped`` set, no ``cmd_sent``).
    * - ``grant``
      - rx, rtt
      - valid, ready
