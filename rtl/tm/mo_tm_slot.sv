@@ -91,12 +91,16 @@ module mo_tm_slot
   tm_seq_t                   next_seq;
   tm_seq_t                   next_seq_q;
   logic                      none_free_q;
+  logic         [NumSeq-1:0] rotated_current;
   logic         [NumSeq-1:0] rotated;
   logic         [NumSeq-1:0] free_bits;
   logic         [NumSeq-1:0] first_free;
   tm_seq_t                   first_idx;
 
-  assign rotated = NumSeq'({timed_out_q, timed_out_q} >> (32'(seq_q) + 1));
+  // Rotating by the current number and then by one bit in wiring keeps an
+  // adder off the shift amount.
+  assign rotated_current = NumSeq'({timed_out_q, timed_out_q} >> seq_q);
+  assign rotated = {rotated_current[0], rotated_current[NumSeq-1:1]};
   assign free_bits = ~rotated;
   assign first_free = free_bits & (~free_bits + 1'b1);
 
