@@ -294,10 +294,9 @@ the count in the next cycle, and reports the tag in the cycle after if more
 than CMD_TIMEOUT ticks have passed. A stamp written while the old value is
 still in the sweeper cancels that read, so a restarted or reallocated tag is
 never reported on its old stamp. The report sets the expired flag, records
-0x44 if the tag has no error yet, and goes to the error log. Because a lap
-takes NumTags cycles and a tick is at least 256 cycles, the expiry can land up
-to three cycles after CMD_TIMEOUT + 2 ticks when TICK is 256 and the tag is
-allocated just after a tick.
+0x44 if the tag has no error yet, and goes to the error log. A lap takes
+NumTags cycles, so at the smallest TICK the sweep and its pipeline add at most
+three cycles past CMD_TIMEOUT + 2 ticks.
 
 Escalation
 ~~~~~~~~~~
