@@ -259,9 +259,11 @@ The requests and the entries of all slots pass through one output register
 each, loaded from the lowest-numbered waiting slot. ``cmd_hold_o`` is the OR of
 the doorbells and of every slot in walk or send.
 
-The next sequence number is the first one after the current number that no
-timed-out request holds. The set is rotated and its lowest free bit is
-isolated with x AND -x, so there is no 32-step priority chain.
+The next sequence number is the lowest free number above the current one, or
+else the lowest free number. Both searches are prefix ORs over the 32 bits of
+the free set, with no rotate and no adder, and the choice is registered. It is
+one cycle old at a doorbell, which is safe because a number is only taken by
+the slot's own timeout and the slot is busy for at least two cycles after it.
 
 Walk
 ~~~~
@@ -292,12 +294,26 @@ A prescaler gives a tick every TICK cycles and a 16-bit tick count. Each tag
 stores the count at allocation and at a restart, and is armed until it is
 answered or reported. The sweeper reads one stamp per cycle, subtracts it from
 the count in the next cycle, and reports the tag in the cycle after if more
-than CMD_TIMEOUT ticks have passed. A stamp written while the old value is
-still in the sweeper cancels that read, so a restarted or reallocated tag is
-never reported on its old stamp. The report sets the expired flag, records
+than CMD_TIMEOUT ticks have passed. A restart while the old stamp is still
+in the sweeper cancels that read. A reallocated tag needs no cancel of its
+own, because a tag is stopped while it is not live, and leaving the
+allocation out of the cancel keeps the allocation inputs off the report. The report sets the expired flag, records
 0x44 if the tag has no error yet, and goes to the error log. A lap takes
 NumTags cycles, so at the smallest TICK the sweep and its pipeline add at most
 three cycles past CMD_TIMEOUT + 2 ticks.
+
+Retire picker
+~~~~~~~~~~~~~
+
+The picker splits the tags into groups of 16. In the first stage each group
+finds a candidate round-robin and registers it with a one-hot copy. In the
+second stage an arbiter over the groups' registered candidates picks one, and
+the pick is made only if that candidate is still ready in the same cycle. A
+candidate that has left the ready set costs one cycle, and its group offers a
+fresh one in the next. The group mask moves past a candidate only when it is
+picked and is loaded from the registered copy. The DMA busy and grant held
+inputs arrive late in the cycle, so they reach only the candidate registers
+and the final check.
 
 Escalation
 ~~~~~~~~~~

@@ -189,26 +189,40 @@ module mo_tm
 
   assign alloc_ready_o = alloc_ready_q;
 
+  // TAG ERROR SOURCES
+  // The code checks are made once here rather than in every tag's decode.
+  logic [NumTagErrSrc-1:0] err_src_valid;
+  logic                    rtt_aborting_valid;
+
+  for (genvar s = 0; s < NumTagErrSrc; s++) begin : gen_err_valid
+    assign err_src_valid[s] = tag_err_valid_i[s] && tag_err_i[s].code != ErrNone;
+  end
+
+  assign rtt_aborting_valid = tag_err_valid_i[TagErrSrcRx]
+      && tag_err_i[TagErrSrcRx].code == ErrRxRttAborting;
+
   // PER-TAG UPDATE
   // Events of several units can name one tag in one cycle, and each flag merges them.
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
-    logic       alloc_hit;
-    logic       free_hit;
-    logic       sent_hit;
-    logic       done_hit;
-    logic       answer_hit;
-    logic       pick_hit;
-    logic       err_hit;
-    err_code_e  err_code;
-    logic       expire_hit;
-    logic       grant_lost_hit;
-    logic       lost_event;
-    logic       wb_hit;
-    slot_mask_t scope_set;
-    logic       tm_answer;
-    logic       tm_fail;
-    logic       lost_now;
-    logic       open;
+    logic                          alloc_hit;
+    logic                          free_hit;
+    logic                          sent_hit;
+    logic                          done_hit;
+    logic                          answer_hit;
+    logic                          pick_hit;
+    logic                          err_hit;
+    err_code_e                     err_code;
+    logic       [NumTagErrSrc-1:0] err_tag_hit;
+    logic       [NumTagErrSrc-1:0] err_first;
+    logic                          expire_hit;
+    logic                          grant_lost_hit;
+    logic                          lost_event;
+    logic                          wb_hit;
+    slot_mask_t                    scope_set;
+    logic                          tm_answer;
+    logic                          tm_fail;
+    logic                          lost_now;
+    logic                          open;
 
     assign alloc_hit = alloc_valid_i && (alloc_i.tag == TagWidth'(t));
     assign free_hit = free_valid_i && (free_tag_i == TagWidth'(t));
@@ -221,22 +235,30 @@ module mo_tm
     assign wb_hit = wb_valid && (wb_tag == TagWidth'(t));
     assign open = live_q[t] && !answered_q[t];
 
+    for (genvar s = 0; s < NumTagErrSrc; s++) begin : gen_err_src
+      assign err_tag_hit[s] = err_src_valid[s] && tag_err_i[s].tag == TagWidth'(t);
+      if (s == 0) begin : gen_first
+        assign err_first[s] = err_tag_hit[s];
+      end else begin : gen_later
+        assign err_first[s] = err_tag_hit[s] && !(|err_tag_hit[s-1:0]);
+      end
+    end
+
     // First error source wins when several name this tag together
+    assign err_hit = |err_first;
+
     always_comb begin
-      err_hit  = 1'b0;
       err_code = ErrNone;
-      for (int s = NumTagErrSrc - 1; s >= 0; s--) begin
-        if (tag_err_valid_i[s] && tag_err_i[s].tag == TagWidth'(t)
-            && tag_err_i[s].code != ErrNone) begin
-          err_hit  = 1'b1;
-          err_code = tag_err_i[s].code;
+      for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
+        if (err_first[s]) begin
+          err_code = err_code_e'(err_code | tag_err_i[s].code);
         end
       end
     end
 
     // Traffic lost while aborting
     assign lost_event = (aborting[t] && ((done_hit && cmd_done_dropped_i) || grant_lost_hit))
-        || (err_hit && err_code == ErrRxRttAborting);
+        || (rtt_aborting_valid && tag_err_i[TagErrSrcRx].tag == TagWidth'(t));
 
     // Walk write-back, gated by the tag's flags in this cycle, so a tag
     // answered after its read is never scoped

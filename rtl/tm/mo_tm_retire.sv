@@ -24,64 +24,89 @@ module mo_tm_retire
   localparam int unsigned PadIdxWidth = (PaddedTags > 1) ? $clog2(PaddedTags) : 1;
 
   typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [GroupSize-1:0] group_t;
 
-  logic   [PaddedTags-1:0]                ready_pad;
-  logic   [ NumGroups-1:0]                cand_valid_q;
-  idx_t   [ NumGroups-1:0]                cand_idx_q;
-  logic   [ NumGroups-1:0][GroupSize-1:0] cand_hot_q;
-  logic   [ NumGroups-1:0]                cand_ok;
-  field_t                                 cand_fields  [NumGroups];
-  logic                                   top_valid;
-  logic   [ NumGroups-1:0]                top_grant;
+  // Bit i of the result is set when any bit below i is set.
+  function automatic group_t below_any(input group_t bits);
+    group_t acc;
+    acc = bits << 1;
+    for (int unsigned span = 1; span < GroupSize; span = span * 2) begin
+      acc = acc | (acc << span);
+    end
+    return acc;
+  endfunction
+
+  function automatic idx_t one_hot_index(input group_t bits);
+    idx_t index;
+    index = '0;
+    for (int unsigned i = 0; i < GroupSize; i++) begin
+      if (bits[i]) begin
+        index = index | IdxWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic   [PaddedTags-1:0] ready_pad;
+  logic   [ NumGroups-1:0] cand_valid_q;
+  idx_t   [ NumGroups-1:0] cand_idx_q;
+  group_t [ NumGroups-1:0] cand_hot_q;
+  group_t [ NumGroups-1:0] cand_above_q;
+  logic   [ NumGroups-1:0] cand_ok;
+  field_t                  cand_fields  [NumGroups];
+  logic                    top_valid;
+  logic   [ NumGroups-1:0] top_grant;
   // The group index is part of the tag only when there are several groups.
   // verilator lint_off UNUSEDSIGNAL
-  logic   [GroupWidth-1:0]                top_idx;
+  logic   [GroupWidth-1:0] top_idx;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   fire;
+  logic                    still_ready;
+  logic                    fire;
 
   assign ready_pad = PaddedTags'(ready_i);
 
   // STAGE ONE
+  // Each group keeps its own round-robin mask and moves it past a candidate
+  // only when that candidate is picked. The mask is loaded from registers, so
+  // the ready inputs reach only the candidate registers in this stage.
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
-    logic [GroupSize-1:0] group_ready;
-    logic                 group_valid;
-    logic [GroupSize-1:0] group_grant;
-    idx_t                 group_idx;
-    logic                 picked;
+    group_t group_ready;
+    group_t masked;
+    group_t request;
+    group_t group_grant;
+    logic   picked;
+    group_t mask_q;
 
     assign group_ready = ready_pad[g*GroupSize+:GroupSize];
+    assign masked = group_ready & mask_q;
+    assign request = (masked != '0) ? masked : group_ready;
+    assign group_grant = request & ~below_any(request);
     assign picked = fire && top_grant[g];
-
-    mo_rr_arb #(
-        .NumReq(GroupSize)
-    ) u_arb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .req_i      (group_ready),
-        .accept_i   (picked),
-        .valid_o    (group_valid),
-        .grant_o    (group_grant),
-        .grant_idx_o(group_idx)
-    );
 
     // The ready vector shows a picked tag for one more cycle, so a candidate
     // equal to this cycle's pick is cancelled.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        mask_q          <= '1;
         cand_valid_q[g] <= 1'b0;
         cand_idx_q[g]   <= '0;
         cand_hot_q[g]   <= '0;
+        cand_above_q[g] <= '0;
       end else begin
-        cand_valid_q[g] <= group_valid && !(picked && (group_grant & cand_hot_q[g]) != '0);
-        cand_idx_q[g]   <= group_idx;
+        if (picked) begin
+          mask_q <= cand_above_q[g];
+        end
+        cand_valid_q[g] <= (group_ready != '0) && !(picked && (group_grant & cand_hot_q[g]) != '0);
+        cand_idx_q[g]   <= one_hot_index(group_grant);
         cand_hot_q[g]   <= group_grant;
+        cand_above_q[g] <= below_any(group_grant);
       end
     end
 
     // A candidate must still be ready, because a tag can leave the ready set at any time.
     // The one-hot copy of the candidate keeps the check and the field read free
     // of an index decode.
-    assign cand_ok[g] = cand_valid_q[g] && ((group_ready & cand_hot_q[g]) != '0);
+    assign cand_ok[g] = (group_ready & cand_hot_q[g]) != '0;
 
     // Each candidate's fields are read beside the ready check, so only a 16-way
     // select follows the second stage.
@@ -108,20 +133,24 @@ module mo_tm_retire
   end
 
   // STAGE TWO
+  // The groups are arbitrated on their registered candidates. A granted
+  // candidate that has left the ready set gives a one-cycle bubble, and its
+  // group offers a fresh one in the next cycle.
   mo_rr_arb #(
       .NumReq(NumGroups)
   ) u_top_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (cand_ok),
+      .req_i      (cand_valid_q),
       .accept_i   (fire),
       .valid_o    (top_valid),
       .grant_o    (top_grant),
       .grant_idx_o(top_idx)
   );
 
-  assign fire = top_valid && take_i;
-  assign pick_valid_o = top_valid;
+  assign still_ready = (top_grant & cand_ok) != '0;
+  assign fire = top_valid && still_ready && take_i;
+  assign pick_valid_o = top_valid && still_ready;
 
   if (NumGroups > 1) begin : gen_tag_many
     assign pick_tag_o = (TagWidth'(top_idx) << IdxWidth) | TagWidth'(cand_idx_q[top_idx]);

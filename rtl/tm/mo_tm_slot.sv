@@ -65,6 +65,25 @@ module mo_tm_slot
     SlotPost = 3'd4
   } slot_state_e;
 
+  // Index of the lowest set bit, by a prefix OR and an OR encode
+  function automatic tm_seq_t lowest_index(input logic [NumSeq-1:0] bits);
+    logic    [NumSeq-1:0] below;
+    logic    [NumSeq-1:0] first;
+    tm_seq_t              index;
+    below = bits << 1;
+    for (int unsigned span = 1; span < NumSeq; span = span * 2) begin
+      below = below | (below << span);
+    end
+    first = bits & ~below;
+    index = '0;
+    for (int unsigned i = 0; i < NumSeq; i++) begin
+      if (first[i]) begin
+        index = index | TmSeqWidth'(i);
+      end
+    end
+    return index;
+  endfunction
+
   slot_state_e               state_q;
   slot_state_e               state_d;
   tm_slot_req_t              req_q;
@@ -82,38 +101,29 @@ module mo_tm_slot
   logic                      timeout_q;
 
   // SEQUENCE NUMBERS
-  // The next number after the current one that no timed-out request still holds.
-  // The held set is rotated to start after the current number, and its lowest
-  // free bit is isolated with x & -x, so no priority chain is built. Both
-  // results are registered. They are one cycle old at a doorbell, which is
-  // safe because a number is only added by the slot's own timeout and the slot
-  // stays busy for at least two cycles after it.
+  // The next number is the lowest free one above the current number, else the
+  // lowest free one, so no rotate or adder sits on the path. The result is
+  // registered and is one cycle old at a doorbell. That is safe because a
+  // number is only taken by the slot's own timeout, and the slot stays busy
+  // for at least two cycles after it.
   tm_seq_t                   next_seq;
   tm_seq_t                   next_seq_q;
   logic                      none_free_q;
-  logic         [NumSeq-1:0] rotated_current;
-  logic         [NumSeq-1:0] rotated;
+  logic         [NumSeq-1:0] above;
   logic         [NumSeq-1:0] free_bits;
-  logic         [NumSeq-1:0] first_free;
-  tm_seq_t                   first_idx;
-
-  // Rotating by the current number and then by one bit in wiring keeps an
-  // adder off the shift amount.
-  assign rotated_current = NumSeq'({timed_out_q, timed_out_q} >> seq_q);
-  assign rotated = {rotated_current[0], rotated_current[NumSeq-1:1]};
-  assign free_bits = ~rotated;
-  assign first_free = free_bits & (~free_bits + 1'b1);
+  tm_seq_t                   first_above;
+  tm_seq_t                   first_any;
 
   always_comb begin
-    first_idx = '0;
     for (int unsigned i = 0; i < NumSeq; i++) begin
-      if (first_free[i]) begin
-        first_idx = first_idx | TmSeqWidth'(i);
-      end
+      above[i] = TmSeqWidth'(i) > seq_q;
     end
   end
 
-  assign next_seq = seq_q + 1'b1 + first_idx;
+  assign free_bits   = ~timed_out_q;
+  assign first_above = lowest_index(free_bits & above);
+  assign first_any   = lowest_index(free_bits);
+  assign next_seq    = ((free_bits & above) != '0) ? first_above : first_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -79,8 +79,10 @@ module mo_tm_timer
   end
 
   // SWEEPER
-  // A stamp written while its old value is in the pipeline cancels that read,
-  // so a reallocated or restarted tag is never reported on its old stamp.
+  // A restart while the old stamp is in the pipeline cancels that read, so a
+  // restarted tag is never reported on its old stamp. Allocation needs no
+  // cancel of its own, because a tag is only armed while it is stopped, and
+  // leaving the arm decode out keeps the allocation inputs off the report.
   tag_idx_t sweep_q;
   logic     read_valid_q;
   tag_idx_t read_idx_q;
@@ -99,9 +101,9 @@ module mo_tm_timer
       hit_idx_q    <= '0;
     end else begin
       sweep_q      <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
-      read_valid_q <= armed_q[sweep_q] && !write[sweep_q] && !stop_i[sweep_q];
+      read_valid_q <= armed_q[sweep_q] && !restart_i[sweep_q] && !stop_i[sweep_q];
       read_idx_q   <= sweep_q;
-      hit_valid_q  <= read_valid_q && over && !write[read_idx_q] && !stop_i[read_idx_q];
+      hit_valid_q  <= read_valid_q && over && !restart_i[read_idx_q] && !stop_i[read_idx_q];
       hit_idx_q    <= read_idx_q;
     end
   end
@@ -113,7 +115,7 @@ module mo_tm_timer
   assign elapsed = now_q - read_stamp_q;
   assign over = (cmd_timeout_i != '0) && (elapsed > {1'b0, cmd_timeout_i});
 
-  assign report = hit_valid_q && !write[hit_idx_q] && !stop_i[hit_idx_q];
+  assign report = hit_valid_q && !restart_i[hit_idx_q] && !stop_i[hit_idx_q];
   assign report_idx = hit_idx_q;
   assign expire_valid_o = report;
   assign expire_tag_o = TagWidth'(hit_idx_q);
@@ -128,6 +130,8 @@ module mo_tm_timer
   assert property (expire_valid_o |=> !armed_q[$past(hit_idx_q)]);
   arm_range_a :
   assert property (arm_valid_i |-> 32'(arm_tag_i) < NumTags);
+  arm_stopped_a :
+  assert property (arm_valid_i |-> stop_i[tag_idx_t'(arm_tag_i)]);
 `endif
 
 endmodule
