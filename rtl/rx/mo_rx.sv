@@ -120,6 +120,7 @@ module mo_rx
   // EVENTS
   logic route_late;
   logic route_tm;
+  logic route_tm_done;
   tm_resp_t route_tm_rec;
   logic tm_valid_q;
   tm_resp_t tm_q;
@@ -181,6 +182,7 @@ module mo_rx
       .grant_space_i  (grant_in_ready),
       .grant_valid_o  (grant_push),
       .grant_o        (grant_in),
+      .tm_done_i      (route_tm_done),
       .claim_valid_o  (claim),
       .unclaim_valid_o(unclaim)
   );
@@ -277,6 +279,7 @@ module mo_rx
       .answer_o        (answer_o),
       .tm_resp_valid_o (route_tm),
       .tm_resp_o       (route_tm_rec),
+      .tm_done_o       (route_tm_done),
       .late_o          (route_late),
       .err_valid_o     (route_err),
       .err_o           (route_err_ev)

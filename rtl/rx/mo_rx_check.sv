@@ -39,6 +39,7 @@ module mo_rx_check
     input  logic    grant_space_i,
     output logic    grant_valid_o,
     output grant_t  grant_o,
+    input  logic    tm_done_i,
     output logic    claim_valid_o,
     output logic    unclaim_valid_o
 );
@@ -50,6 +51,9 @@ module mo_rx_check
   localparam logic [1:0] LastHdrBeat = 2'(HeaderBeats - 1);
   localparam logic [XferLenWidth-1:0] MaxXferLen = XferLenWidth'(MaxTransferBytes);
   localparam logic [LinkKeepWidth-1:0] FullKeep = '1;
+  // Recovery marks the tags answered by a task management result two cycles
+  // after the event, and the event leaves one cycle after the packet is done.
+  localparam logic [1:0] TmSettle = 2'd3;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
   typedef logic [XferLenWidth-1:0] xfer_len_t;
@@ -70,6 +74,9 @@ module mo_rx_check
   logic                           trigger_space;
   logic                           trigger_fire;
   logic                           one_beat_hold;
+  logic                           tm_open_q;  // task management answer not yet done
+  logic      [               1:0] tm_settle_q;
+  logic                           tm_hold;
 
   // Header fields
   logic      [               5:0] type_q;
@@ -110,6 +117,7 @@ module mo_rx_check
   tag_t                           flag_tag;
   tag_idx_t                       flag_idx;
   logic                           flag_in_range;
+  tag_idx_t                       tag_idx;
   logic                           fresh_q;  // flags already taken for the beat 0 at the tap
   logic                           live_q;
   logic                           done_q;
@@ -178,9 +186,14 @@ module mo_rx_check
   // A one-beat packet waits a cycle at the tap so that its tag's flags can be taken.
   assign one_beat_hold = hdr_beat0 && beat_i.last && !fresh_q;
 
+  // A packet behind a task management answer is decided only once recovery has
+  // marked the tags that answer settles, so a Response that follows a successful
+  // abort on the link is found late.
+  assign tm_hold = tm_open_q || (tm_settle_q != '0);
+
   // A decision pushes one command, and for an RTT one grant, in its own cycle.
   assign trigger_space = cmd_space_i && (grant_space_i || !rtt_q || hdr_beat0);
-  assign beat_ready_o = !(beat_valid_i && trigger) || (trigger_space && !one_beat_hold);
+  assign beat_ready_o = !(beat_valid_i && trigger) || (trigger_space && !one_beat_hold && !tm_hold);
   assign trigger_fire = beat_fire_i && trigger;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,6 +212,25 @@ module mo_rx_check
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_open_q   <= 1'b0;
+      tm_settle_q <= '0;
+    end else begin
+      if (trigger_fire && tm_event) begin
+        tm_open_q <= 1'b1;
+      end else if (tm_done_i) begin
+        tm_open_q <= 1'b0;
+      end
+
+      if (tm_done_i) begin
+        tm_settle_q <= TmSettle;
+      end else if (tm_settle_q != '0) begin
+        tm_settle_q <= tm_settle_q - 1'b1;
+      end
+    end
+  end
+
   // HEADER CAPTURE
   // The type is decoded on the first beat, so the decision reads single flags.
   // The length under check is selected on beat 2, and the compares against the
@@ -207,8 +239,10 @@ module mo_rx_check
   assign type_known = (in_hdr.reserved0 == '0) && (in_hdr.upiu_type inside {
       UpiuDataIn, UpiuRtt, UpiuResponse, UpiuQueryResp, UpiuNopIn, UpiuReject, UpiuTmResp});
 
-  // First-beat fields are taken while the beat waits at the tap, so a one-beat
-  // packet has them by the cycle it is decided.
+  // Header fields are taken in every cycle their beat waits at the tap, so the
+  // enables do not wait for ready, and a one-beat packet has its fields by the
+  // cycle it is decided. The compares of beat 2 thus see the row as it is when
+  // that beat is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       type_q      <= '0;
@@ -261,7 +295,7 @@ module mo_rx_check
       len_q         <= '0;
       off_match_q   <= 1'b0;
       len_ok_q      <= 1'b0;
-    end else if (beat_fire_i && in_header) begin
+    end else if (beat_valid_i && in_header) begin
       case (hdr_beat_q)
         2'd1: begin
           seg_len_q <= in_hdr.seg_len;
@@ -291,9 +325,13 @@ module mo_rx_check
   // FLAG SAMPLES
   // Flags are taken in every header cycle, so the decision reads values one
   // cycle old, which include every update made by the previous packet's decision.
+  // Only the live flag serves a header cut short after one or two beats, so only
+  // it reads the tag straight from the first beat. The others read the captured
+  // tag, which is in place from the second beat on.
   assign flag_tag = hdr_beat0 ? in_hdr.task_tag : tag_q;
   assign flag_idx = tag_idx_t'(flag_tag);
   assign flag_in_range = (32'(flag_tag) < NumTags);
+  assign tag_idx = tag_idx_t'(tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,10 +344,10 @@ module mo_rx_check
       fresh_q <= beat_valid_i && hdr_beat0 && !beat_fire_i;
       if (in_header) begin
         live_q <= flag_in_range && live_i[flag_idx];
-        done_q <= answered_i[flag_idx] || claimed_i[flag_idx];
-        blocked_q <= rtt_block_i[flag_idx];
-        grant_full_q   <= (4'(grant_count_i[flag_idx]) >= 4'(grant_limit_i))
-                          || (grant_count_i[flag_idx] == GrantCountWidth'(Cfg.GrantsPerTag));
+        done_q <= answered_i[tag_idx] || claimed_i[tag_idx];
+        blocked_q <= rtt_block_i[tag_idx];
+        grant_full_q   <= (4'(grant_count_i[tag_idx]) >= 4'(grant_limit_i))
+                          || (grant_count_i[tag_idx] == GrantCountWidth'(Cfg.GrantsPerTag));
       end
     end
   end
@@ -505,7 +543,7 @@ module mo_rx_check
 
   always_ff @(posedge clk_i) begin
     if (wb_now) begin
-      wb_idx_q <= tag_idx_t'(tag_q);
+      wb_idx_q <= tag_idx;
       wb_next_low_q <= (LowWidth + 1)'(row_q.next_offset[LowWidth-1:0])
                      + (LowWidth + 1)'(len_q[LowWidth-1:0]);
       wb_rem_low_q  <= (LowWidth + 1)'(row_q.remaining[LowWidth-1:0])
@@ -585,7 +623,7 @@ module mo_rx_check
   // A write in the read cycle or later is kept beside the registered read data
   // and wins over it, so two packets of one tag a header apart see each other.
   assign wr_hit_rd = wr_valid_q && (wr_idx_q == rd_idx);
-  assign wr_hit_tag = wr_valid_q && (wr_idx_q == tag_idx_t'(tag_q));
+  assign wr_hit_tag = wr_valid_q && (wr_idx_q == tag_idx);
   assign row = fwd_valid_q ? fwd_row_q : ram_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -610,7 +648,7 @@ module mo_rx_check
     if (load_q) begin
       ram_q <= ram_row;
     end
-    if (beat_fire_i && in_header && hdr_beat_q == 2'd2) begin
+    if (beat_valid_i && in_header && hdr_beat_q == 2'd2) begin
       row_q <= row;
     end
     if (rd_fire ? wr_hit_rd : wr_hit_tag) begin
@@ -632,6 +670,10 @@ module mo_rx_check
   assert property (trigger_fire |-> trigger_space);
   offset_fresh_a :
   assert property (wb_now |-> !wr_hit_tag);
+  tm_one_open_a :
+  assert property (tm_done_i |-> tm_open_q && !(trigger_fire && tm_event));
+  tm_held_a :
+  assert property (trigger_fire |-> !tm_hold);
   one_beat_flags_a :
   assert property (trigger_fire && hdr_beat0 |-> fresh_q);
   unclaim_pending_a :

@@ -30,6 +30,7 @@ module mo_rx_route
     output answer_t  answer_o,
     output logic     tm_resp_valid_o,
     output tm_resp_t tm_resp_o,
+    output logic     tm_done_o,
     output logic     late_o,
     output logic     err_valid_o,
     output err_ev_t  err_o
@@ -102,7 +103,7 @@ module mo_rx_route
   // An answer cut short is finished with zero beats, so the response buffer gets
   // its full length. A Data In cut short ends its hand-over at the beat it ended on.
   assign start_pad = go && early && (cmd_i.route == RouteRespBuf);
-  assign cut_data = beat_i.last && (cmd_i.route == RouteData);
+  assign cut_data = early && (cmd_i.route == RouteData);
   assign done = (go && beat_i.last && !start_pad) || (pad_go && rem_last_q);
   assign malformed = pad_q || (cmd_i.check_len && (early || zero_cur));
 
@@ -195,6 +196,7 @@ module mo_rx_route
   // TASK MANAGEMENT
   assign tm_resp_valid_o = done && cmd_i.tm && !malformed;
   assign tm_resp_o = cmd_i.tm_rec;
+  assign tm_done_o = done && cmd_i.tm;
 
   // ERRORS
   // Every packet reports at its own end, so the error log follows packet order.
@@ -219,7 +221,7 @@ module mo_rx_route
   pad_payload_a :
   assert property (start_pad |-> route);
   cut_payload_a :
-  assert property (go && cut_data && !last_cur |-> route && early);
+  assert property (go && cut_data |-> route);
   next_step_a :
   assert property (beats_plus_two_q == beats_plus_one_q + 1'b1);
   header_error_unchecked_a :
