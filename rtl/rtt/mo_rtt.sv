@@ -47,9 +47,6 @@ module mo_rtt
     output err_ev_t  err_o
 );
 
-  assign grant_lost_valid_o = 1'b0;
-  assign grant_lost_tag_o = '0;
-
   localparam int unsigned NumTags = Cfg.NumTags;
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
   localparam int unsigned SlotBytes = AxiStrbWidth;
@@ -66,6 +63,7 @@ module mo_rtt
   localparam int unsigned MinSegBytes = 64;
 
   // TAG STOP VECTOR
+  logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
   logic [NumTags-1:0] stop;
   logic               fail_valid;
@@ -83,15 +81,20 @@ module mo_rtt
     end
   end
 
+  // The answer and abort flags are registered, so a stop takes effect a cycle after
+  // the flag rises. Both the segment opener and the reader act only at segment
+  // boundaries, which the rule for discarding grants allows.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ended_q  <= '0;
       failed_q <= '0;
     end else begin
+      ended_q  <= answered_i | aborting_i;
       failed_q <= (failed_q | fail_set) & ~answered_i;
     end
   end
 
-  assign stop = answered_i | aborting_i | failed_q;
+  assign stop = ended_q | failed_q;
 
   // CONFIGURATION
   seg_len_t max_seg_q;
@@ -111,10 +114,18 @@ module mo_rtt
 
   logic                         grant_head_valid;
   logic                         grant_pop;
+  logic                         grant_direct;
   grant_t                       grant_head;
+  grant_t                       grant_next;
   // verilator lint_off UNUSEDSIGNAL
   logic   [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
   // verilator lint_on UNUSEDSIGNAL
+  logic                         cur_valid_q;
+
+  // A grant that finds the cursor idle and the queue empty skips the queue and
+  // loads the cursor at once, which takes two cycles off the first read.
+  assign grant_direct = grant_valid_i && !cur_valid_q && !grant_head_valid;
+  assign grant_next   = grant_head_valid ? grant_head : grant_i;
 
   mo_fifo #(
       .data_t(grant_t),
@@ -123,7 +134,7 @@ module mo_rtt
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_valid_i),
+      .in_valid_i (grant_valid_i && !grant_direct),
       .in_ready_o (grant_ready_o),
       .in_data_i  (grant_i),
       .out_valid_o(grant_head_valid),
@@ -133,44 +144,57 @@ module mo_rtt
   );
 
   // GRANT CURSOR
-  logic cur_valid_q;
-  lun_t cur_lun_q;
-  len_t cur_off_q;
-  len_t cur_rem_q;
-  logic cur_more_q;  // more than one segment left
-  logic cur_stop;
-  logic cur_finish;
-  logic cur_free;
-  logic open_fire;
+  // The next offset and remainder are kept one segment ahead, so a segment opens
+  // without a 32-bit add or compare in its path.
+  lun_t     cur_lun_q;
+  seg_len_t cur_seg_q;  // segment size, kept for the whole grant
+  len_t     cur_off_q;
+  len_t     cur_rem_q;
+  len_t     cur_off_next_q;  // cur_off_q plus one segment
+  len_t     cur_rem_next_q;  // cur_rem_q less one segment
+  logic     cur_more_q;  // more than one segment left
+  logic     cur_stop;
+  logic     cur_finish;
+  logic     cur_free;
+  logic     cur_load;
+  logic     open_fire;
 
   assign cur_stop   = stop[cur_tag_q[TagIdxWidth-1:0]];
   assign cur_finish = open_fire && (empty_open || !cur_more_q);
   assign cur_free   = !cur_valid_q || cur_finish;
+  assign cur_load   = cur_free && (grant_head_valid || grant_direct);
   assign grant_pop  = cur_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
     end else if (cur_free) begin
-      cur_valid_q <= grant_head_valid;
+      cur_valid_q <= grant_head_valid || grant_direct;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cur_free) begin
-      cur_tag_q  <= grant_head.tag;
-      cur_lun_q  <= grant_head.lun;
-      cur_off_q  <= grant_head.offset;
-      cur_rem_q  <= grant_head.count;
-      cur_more_q <= grant_head.count > len_t'(max_seg_q);
+    if (cur_load) begin
+      cur_tag_q      <= grant_next.tag;
+      cur_lun_q      <= grant_next.lun;
+      cur_off_q      <= grant_next.offset;
+      cur_rem_q      <= grant_next.count;
+      cur_seg_q      <= max_seg_q;
+      cur_off_next_q <= grant_next.offset + len_t'(max_seg_q);
+      cur_rem_next_q <= grant_next.count - len_t'(max_seg_q);
+      cur_more_q     <= grant_next.count > len_t'(max_seg_q);
     end else if (open_fire) begin
-      cur_off_q  <= cur_off_q + len_t'(max_seg_q);
-      cur_rem_q  <= cur_rem_q - len_t'(max_seg_q);
-      cur_more_q <= cur_rem_q > len_t'({max_seg_q, 1'b0});
+      cur_off_q      <= cur_off_next_q;
+      cur_rem_q      <= cur_rem_next_q;
+      cur_off_next_q <= cur_off_next_q + len_t'(cur_seg_q);
+      cur_rem_next_q <= cur_rem_next_q - len_t'(cur_seg_q);
+      cur_more_q     <= cur_rem_next_q > len_t'(cur_seg_q);
     end
   end
 
   // SEGMENT AND REQUEST ISSUE
+  localparam int unsigned ReqCountWidth = LenWidth - ReqShift;
+
   logic                            seg_active_q;
   seg_len_t                        seg_rem_q;
   len_t                            seg_off_q;
@@ -202,7 +226,7 @@ module mo_rtt
   dout_rd_req_t                    dout_rd_q;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
-  assign new_len = cur_more_q ? max_seg_q : cur_rem_q[DoutSegWidth-1:0];
+  assign new_len = cur_more_q ? cur_seg_q : cur_rem_q[DoutSegWidth-1:0];
 
   // The first request of a segment leaves in the cycle the segment opens.
   assign req_rem = seg_active_q ? seg_rem_q : new_len;
@@ -263,10 +287,12 @@ module mo_rtt
     end
   end
 
+  // Every request but the last of a segment is 512 bytes long, so the next
+  // offset is an increment above bit 9 and the remainder a decrement.
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      seg_rem_q <= req_rem - seg_len_t'(req_len);
-      seg_off_q <= req_off + len_t'(req_len);
+      seg_rem_q <= {req_rem[DoutSegWidth-1:ReqShift] - 1'b1, req_rem[ReqShift-1:0]};
+      seg_off_q <= {req_off[LenWidth-1:ReqShift] + ReqCountWidth'(1), req_off[ReqShift-1:0]};
       dout_rd_q.tag <= req_push.tag;
       dout_rd_q.offset <= req_off;
       dout_rd_q.length <= len_t'(req_len);
@@ -281,6 +307,9 @@ module mo_rtt
   assign dout_rd_o = dout_rd_q;
 
   // DATA OUT BUFFER
+  logic buf_drop_valid;
+  tag_t buf_drop_tag;
+
   mo_rtt_buf #(
       .Cfg(Cfg)
   ) u_buf (
@@ -304,6 +333,8 @@ module mo_rtt
       .dout_beat_o       (dout_beat_o),
       .grant_done_valid_o(grant_done_valid_o),
       .grant_done_tag_o  (grant_done_tag_o),
+      .drop_valid_o      (buf_drop_valid),
+      .drop_tag_o        (buf_drop_tag),
       .fail_valid_o      (fail_valid),
       .fail_tag_o        (fail_tag),
       .tag_err_valid_o   (tag_err_valid_o),
@@ -311,6 +342,50 @@ module mo_rtt
       .err_valid_o       (err_valid_o),
       .err_o             (err_o)
   );
+
+  // DISCARDED GRANTS
+  // The opener drops the rest of a grant at a boundary, and the reader drops
+  // segments it had fetched. Either one is lost traffic when the tag has ended,
+  // and a second event in the same cycle waits one cycle.
+  logic open_lost;
+  logic read_lost;
+  logic lost_wait_q;
+  tag_t lost_wait_tag_q;
+  logic lost_valid_q;
+  tag_t lost_tag_q;
+
+  assign open_lost = empty_open && ended_q[cur_tag_q[TagIdxWidth-1:0]];
+  assign read_lost = buf_drop_valid && ended_q[buf_drop_tag[TagIdxWidth-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_q <= 1'b0;
+      lost_wait_q  <= 1'b0;
+    end else begin
+      lost_valid_q <= open_lost || read_lost || lost_wait_q;
+      lost_wait_q  <= (open_lost && read_lost) || (lost_wait_q && (open_lost || read_lost));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lost_wait_q) begin
+      lost_tag_q <= lost_wait_tag_q;
+    end else if (open_lost) begin
+      lost_tag_q <= cur_tag_q;
+    end else if (read_lost) begin
+      lost_tag_q <= buf_drop_tag;
+    end
+    if (open_lost && read_lost) begin
+      lost_wait_tag_q <= buf_drop_tag;
+    end else if (lost_wait_q && open_lost) begin
+      lost_wait_tag_q <= cur_tag_q;
+    end else if (lost_wait_q && read_lost) begin
+      lost_wait_tag_q <= buf_drop_tag;
+    end
+  end
+
+  assign grant_lost_valid_o = lost_valid_q;
+  assign grant_lost_tag_o   = lost_tag_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -325,9 +400,19 @@ module mo_rtt
   dout_rd_length_a :
   assert property (dout_rd_valid_o |-> dout_rd_o.length != '0 && dout_rd_o.length <= ReqBytes);
   seg_fits_a :
-  assert property (seg_open |-> new_len != '0 && new_len <= max_seg_q);
+  assert property (seg_open |-> new_len != '0 && new_len <= cur_seg_q);
   issue_room_a :
   assert property (issue |-> req_push_ready && out_free);
+  cursor_ahead_a :
+  assert property (cur_valid_q |-> cur_off_next_q == cur_off_q + len_t'(cur_seg_q)
+                   && cur_rem_next_q == cur_rem_q - len_t'(cur_seg_q)
+                   && cur_more_q == (cur_rem_q > len_t'(cur_seg_q)));
+  request_step_a :
+  assert property (issue && !req_last |-> req_len == ReqLenWidth'(ReqBytes));
+  direct_no_push_a :
+  assert property (grant_direct |-> grant_ready_o);
+  lost_no_pile_a :
+  assert property (!(lost_wait_q && open_lost && read_lost));
 `endif
 
 endmodule

@@ -35,6 +35,8 @@ module mo_rtt_buf
     // Events
     output logic     grant_done_valid_o,
     output tag_t     grant_done_tag_o,
+    output logic     drop_valid_o,
+    output tag_t     drop_tag_o,
     output logic     fail_valid_o,
     output tag_t     fail_tag_o,
     output logic     tag_err_valid_o,
@@ -287,10 +289,19 @@ module mo_rtt_buf
   assign seg_out_free = !dout_seg_valid_q || dout_seg_ready_i;
 
   // Idle decisions on the head record
+  logic early_data;
+
+  // A segment is offered when its first beat arrives from the DMA, a cycle before
+  // that beat is written. The rest comes at full rate, and a stall inside the packet
+  // is legal on the stream. A first beat with an error keeps the header back.
+  assign early_data = dout_data_valid_i && !dout_data_i.err && !seg_err_q
+                    && !(beat_valid_q && beat_q.err);
   assign offer_now = (rd_state_q == RdIdle) && head_valid && !head.empty && !head_stop
-                   && !discard_q && (avail_q != '0) && seg_out_free;
+                   && !discard_q && ((avail_q != '0) || early_data) && seg_out_free;
   assign enter_drop = (rd_state_q == RdIdle) && head_valid && !head.empty
                     && (head_stop || discard_q);
+  assign drop_valid_o = enter_drop && !discard_q;
+  assign drop_tag_o = head.tag;
 
   // Row reads while streaming
   assign rd_upper = rd_slot_q[0];
