@@ -103,7 +103,9 @@ module mo_dma_axi_rd
   // AR ARBITRATION
   logic                         ar_valid_q;
   axi_ax_t                      ar_q;
+  logic                         ar_free;
   logic                         ar_load;
+  logic                         lead_q;
   logic    [        NumSrc-1:0] src_req;
   logic                         arb_valid;
   logic    [        NumSrc-1:0] arb_grant;
@@ -112,19 +114,33 @@ module mo_dma_axi_rd
   logic    [$clog2(NumSrc)-1:0] arb_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic    [        NumSrc-1:0] grant;
-  logic                         data_urgent;
+  logic                         data_first;
   logic                         desc_fire;
   logic                         list_fire;
   logic                         data_fire;
 
-  assign ar_load = !ar_valid_q || ar_ready_i;
+  assign ar_free = !ar_valid_q || ar_ready_i;
+  assign ar_load = ar_free && !lead_q;
 
   assign src_req[SrcDesc] = desc_req_valid_i && meta_free_any;
   assign src_req[SrcList] = list_req_valid_i && meta_free_any;
   assign src_req[SrcData] = data_req_valid_i && data_free_any;
 
-  // The first read of a Data Out request jumps the queue to keep the RTT latency short.
-  assign data_urgent = src_req[SrcData] && data_req_i.first;
+  // Data Out reads take AR ahead of descriptor and list reads, so a read for a new
+  // grant never queues behind them. Their own IDs keep them from starving the rest.
+  assign data_first = src_req[SrcData];
+
+  // AR stays idle for a cycle after the first read of a Data Out request. Read data
+  // of different IDs may interleave beat by beat, and this lets the first two beats
+  // of that read return before any later read is due, so the first 16 packed bytes
+  // are not held up when the read starts inside a beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_q <= 1'b0;
+    end else begin
+      lead_q <= data_fire && data_req_i.first;
+    end
+  end
 
   mo_rr_arb #(
       .NumReq(NumSrc)
@@ -132,7 +148,7 @@ module mo_dma_axi_rd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (src_req),
-      .accept_i   (ar_load && !data_urgent),
+      .accept_i   (ar_load && !data_first),
       .valid_o    (arb_valid),
       .grant_o    (arb_grant),
       .grant_idx_o(arb_idx)
@@ -141,7 +157,7 @@ module mo_dma_axi_rd
   always_comb begin
     grant = '0;
     if (ar_load) begin
-      if (data_urgent) begin
+      if (data_first) begin
         grant[SrcData] = 1'b1;
       end else if (arb_valid) begin
         grant = arb_grant;
@@ -159,7 +175,7 @@ module mo_dma_axi_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
+    end else if (ar_free) begin
       ar_valid_q <= |grant;
     end
   end
@@ -213,9 +229,32 @@ module mo_dma_axi_rd
     end
   end
 
+  // The read buffer row of a data beat is looked up from the incoming ID, so the
+  // row leaves this stage as a flip-flop and the Data Out side can compare it at once.
+  logic      [DataIdxWidth-1:0] in_data_idx;
+  logic                         in_data;
+  read_row_t                    in_base;
+  beat_idx_t                    in_beat;
+  read_row_t                    r_row_q;
+
+  assign in_data_idx = DataIdxWidth'(r_i.id - AxiIdWidth'(MetaReadIds));
+  assign in_data = r_valid_i && ready_q && (r_i.id >= AxiIdWidth'(MetaReadIds));
+
+  always_comb begin
+    in_base = '0;
+    in_beat = '0;
+    for (int i = 0; i < DataReadIds; i++) begin
+      if (in_data_idx == DataIdxWidth'(i)) begin
+        in_base = data_base_q[i];
+        in_beat = data_beat_q[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (r_valid_i && ready_q) begin
-      r_q <= r_i;
+      r_q     <= r_i;
+      r_row_q <= in_base + read_row_t'(in_beat);
     end
   end
 
@@ -229,11 +268,9 @@ module mo_dma_axi_rd
 
   // TABLE READS
   // The reads cover only real IDs, so an index past the end reads zero.
-  meta_id_t        r_meta_entry;
-  logic      [1:0] r_meta_beat;
-  logic            r_meta_err;
-  read_row_t       r_data_base;
-  beat_idx_t       r_data_beat;
+  meta_id_t       r_meta_entry;
+  logic     [1:0] r_meta_beat;
+  logic           r_meta_err;
 
   always_comb begin
     r_meta_entry = '0;
@@ -248,16 +285,6 @@ module mo_dma_axi_rd
     end
   end
 
-  always_comb begin
-    r_data_base = '0;
-    r_data_beat = '0;
-    for (int i = 0; i < DataReadIds; i++) begin
-      if (r_data_idx == DataIdxWidth'(i)) begin
-        r_data_base = data_base_q[i];
-        r_data_beat = data_beat_q[i];
-      end
-    end
-  end
 
   // ROUTING
   assign desc_rsp_valid_o = r_valid_q && r_meta && !r_meta_entry.list;
@@ -273,7 +300,7 @@ module mo_dma_axi_rd
   assign list_beat_o.entry = entry_t'(r_q.data[EntryWidth-1:0]);
 
   assign data_beat_valid_o = r_valid_q && !r_meta;
-  assign data_beat_o.row = r_data_base + read_row_t'(r_data_beat);
+  assign data_beat_o.row = r_row_q;
   assign data_beat_o.data = r_q.data;
   assign data_beat_o.err = r_err;
 
@@ -431,8 +458,8 @@ module mo_dma_axi_rd
         data_beat_q[data_free_idx] <= '0;
         data_base_q[data_free_idx] <= data_req_i.base;
       end
-      if (r_valid_q && !r_meta) begin
-        data_beat_q[r_data_idx] <= r_data_beat + 1'b1;
+      if (in_data) begin
+        data_beat_q[in_data_idx] <= in_beat + 1'b1;
       end
       if (r_data_end) begin
         data_busy_q[r_data_idx] <= 1'b0;

@@ -191,41 +191,50 @@ module mo_dma_dout
   );
 
   // ROW PICK
-  logic                       cur_valid_q;
+  logic                          cur_valid_q;
   // The chunk length is copied into its own counter.
   // verilator lint_off UNUSEDSIGNAL
-  plan_t                      cur_q;
+  plan_t                         cur_q;
   // verilator lint_on UNUSEDSIGNAL
-  beat_idx_t                  cur_row_q;
-  chunk_len_t                 cur_left_q;
-  read_row_t                  rd_row_q;  // base plus row, kept beside the row count
-  logic       [LaneWidth-1:0] pick_lane;
-  logic       [  LaneWidth:0] pick_room;
-  logic       [  LaneWidth:0] pick_bytes;
-  logic                       pick_ready;
-  logic                       pick_err;
-  logic                       pick_new_req;
-  logic                       pick_gate;
-  logic                       pick_report;
-  logic                       pick_fire;
-  logic                       pick_chunk_end;
+  beat_idx_t                     cur_row_q;
+  chunk_len_t                    cur_left_q;
+  read_row_t                     rd_row_q;  // base plus row, kept beside the row count
+  logic       [   LaneWidth-1:0] pick_lane;
+  logic       [     LaneWidth:0] pick_room;
+  logic       [     LaneWidth:0] pick_bytes;
+  logic                          pick_ready;
+  logic                          pick_err;
+  logic                          pick_new_req;
+  logic                          pick_gate;
+  logic                          pick_report;
+  logic                          pick_fire;
+  logic                          pick_chunk_end;
 
-  logic                       r1_valid_q;
-  logic       [LaneWidth-1:0] r1_lane_q;
-  logic       [  LaneWidth:0] r1_bytes_q;
-  logic                       r1_zero_q;
-  logic                       r1_err_q;
-  logic                       r1_last_q;
+  logic                          r1_valid_q;
+  logic       [   LaneWidth-1:0] r1_lane_q;
+  logic       [     LaneWidth:0] r1_bytes_q;
+  logic                          r1_zero_q;
+  logic                          r1_err_q;
+  logic                          r1_last_q;
+  logic                          r1_land_q;
+  logic       [AxiDataWidth-1:0] r1_land_data_q;
+  logic       [AxiDataWidth-1:0] r1_data;
 
-  logic                       tail_q;
-  logic                       emit_last;
+  logic                          tail_q;
+  logic                          emit_last;
+
+  // A beat that lands on the row the pick waits for is taken straight from the
+  // read channel, which saves the buffer write and read on the first beat of a read.
+  logic                          land_hit;
+  logic                          land_take;
 
   assign rd_row = rd_row_q;
+  assign land_hit = data_beat_valid_i && (data_beat_i.row == rd_row_q);
   assign pick_lane = (cur_row_q == '0) ? cur_q.lane : '0;
   assign pick_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane};
   assign pick_bytes = ({4'b0, pick_room} < cur_left_q) ? pick_room : (LaneWidth + 1)'(cur_left_q);
-  assign pick_ready = cur_valid_q && (cur_q.drop || row_valid_q[rd_row]);
-  assign pick_err = !cur_q.drop && row_err_q[rd_row];
+  assign pick_ready = cur_valid_q && (cur_q.drop || row_valid_q[rd_row] || land_hit);
+  assign pick_err = !cur_q.drop && (row_valid_q[rd_row] ? row_err_q[rd_row] : data_beat_i.err);
   assign pick_new_req = cur_q.first && (cur_row_q == '0);
 
   // A new request starts only once the old one has left the packer, so beats
@@ -235,8 +244,9 @@ module mo_dma_dout
   assign pick_fire = pick_ready && pick_gate && (!pick_report || err_ready_i);
   assign pick_chunk_end = pick_fire && (cur_left_q == chunk_len_t'(pick_bytes));
   assign plan_pop = !cur_valid_q || pick_chunk_end;
-  assign rd_req = pick_fire && !cur_q.drop;
-  assign rows_back = rd_req;
+  assign land_take = pick_fire && !cur_q.drop && !row_valid_q[rd_row];
+  assign rd_req = pick_fire && !cur_q.drop && row_valid_q[rd_row];
+  assign rows_back = pick_fire && !cur_q.drop;
 
   assign err_valid_o = pick_ready && pick_gate && pick_report;
   assign err_o.tag = cur_q.tag;
@@ -273,7 +283,7 @@ module mo_dma_dout
       if (rd_req) begin
         row_valid_q[rd_row] <= 1'b0;
       end
-      if (data_beat_valid_i) begin
+      if (data_beat_valid_i && !land_take) begin
         row_valid_q[data_beat_i.row] <= 1'b1;
         row_err_q[data_beat_i.row]   <= data_beat_i.err;
       end
@@ -288,8 +298,10 @@ module mo_dma_dout
       r1_zero_q  <= 1'b0;
       r1_err_q   <= 1'b0;
       r1_last_q  <= 1'b0;
+      r1_land_q  <= 1'b0;
     end else begin
       r1_valid_q <= pick_fire;
+      r1_land_q  <= land_take;
       if (pick_fire) begin
         r1_lane_q  <= pick_lane;
         r1_bytes_q <= pick_bytes;
@@ -299,6 +311,14 @@ module mo_dma_dout
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (land_take) begin
+      r1_land_data_q <= data_beat_i.data;
+    end
+  end
+
+  assign r1_data = r1_land_q ? r1_land_data_q : rd_data;
 
   // PACKER
   logic [   HoldBytes*8-1:0] hold_q;
@@ -319,7 +339,7 @@ module mo_dma_dout
   assign emit_bytes = emit_last ? hold_count_q : (emit ? HoldCountWidth'(AxiStrbWidth) : '0);
   assign count_mid  = hold_count_q - emit_bytes;
 
-  assign r1_shifted = rd_data >> {r1_lane_q, 3'b000};
+  assign r1_shifted = r1_data >> {r1_lane_q, 3'b000};
   assign r1_mask    = AxiDataWidth'((129'd1 << {r1_bytes_q, 3'b000}) - 129'd1);
   assign r1_bits    = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_shifted & r1_mask) : '0;
   assign emit_mask  = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
