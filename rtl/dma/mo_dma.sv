@@ -143,6 +143,10 @@ module mo_dma
   tag_t                                          din_made_tag;
   logic                                          din_done_valid;
   tag_t                                          din_done_tag;
+  logic                                          din_cut;
+  len_t                                          din_cut_left;
+  logic                                          din_skip_valid;
+  tag_t                                          din_skip_tag;
   logic                                          dout_creq_valid;
   logic                                          dout_creq_ready;
   cursor_req_t                                   dout_creq;
@@ -275,6 +279,8 @@ module mo_dma
       .req_valid_i  (din_creq_valid),
       .req_ready_o  (din_creq_ready),
       .req_i        (din_creq),
+      .cut_i        (din_cut),
+      .cut_left_i   (din_cut_left),
       .group_valid_i(group_valid),
       .ent_req_o    (ent_req[PortDin]),
       .ent_gnt_i    (ent_gnt[PortDin]),
@@ -313,9 +319,14 @@ module mo_dma
       .creq_valid_o    (din_creq_valid),
       .creq_ready_i    (din_creq_ready),
       .creq_o          (din_creq),
+      .creq_done_i     (din_done_valid),
+      .cut_o           (din_cut),
+      .cut_left_o      (din_cut_left),
       .chunk_valid_i   (din_chunk_valid),
       .chunk_ready_o   (din_chunk_ready),
       .chunk_i         (din_chunk),
+      .skip_valid_o    (din_skip_valid),
+      .skip_tag_o      (din_skip_tag),
       .burst_valid_o   (burst_valid),
       .burst_ready_i   (burst_ready),
       .burst_o         (burst),
@@ -336,6 +347,8 @@ module mo_dma
       .req_valid_i  (dout_creq_valid),
       .req_ready_o  (dout_creq_ready),
       .req_i        (dout_creq),
+      .cut_i        (1'b0),
+      .cut_left_i   ('0),
       .group_valid_i(group_valid),
       .ent_req_o    (ent_req[PortDout]),
       .ent_gnt_i    (ent_gnt[PortDout]),
@@ -469,17 +482,20 @@ module mo_dma
 
   // BUSY COUNTS
   // Each Data In packet counts from its header until its cursor pass ends, and
-  // each burst from its chunk until its acknowledgement.
+  // each burst from its chunk until its acknowledgement. A chunk passed over
+  // after a cut never becomes a burst and counts down when it is passed.
   logic [BusyWidth-1:0] busy_q        [NumTags];
   logic                 hdr_fire;
   logic                 made_q;
   logic                 done_q;
   logic                 wr_done_q;
+  logic                 skip_q;
   // Only the low tag bits index the busy counts in small configurations.
   // verilator lint_off UNUSEDSIGNAL
   tag_t                 made_tag_q;
   tag_t                 done_tag_q;
   tag_t                 wr_done_tag_q;
+  tag_t                 skip_tag_q;
   // verilator lint_on UNUSEDSIGNAL
 
   assign hdr_fire = din_hdr_valid_i && din_hdr_ready_o;
@@ -495,6 +511,8 @@ module mo_dma
       done_tag_q    <= '0;
       wr_done_q     <= 1'b0;
       wr_done_tag_q <= '0;
+      skip_q        <= 1'b0;
+      skip_tag_q    <= '0;
     end else begin
       made_q        <= din_made_valid;
       made_tag_q    <= din_made_tag;
@@ -502,6 +520,8 @@ module mo_dma
       done_tag_q    <= din_done_tag;
       wr_done_q     <= wr_done_valid;
       wr_done_tag_q <= wr_done_tag;
+      skip_q        <= din_skip_valid;
+      skip_tag_q    <= din_skip_tag;
     end
   end
 
@@ -517,7 +537,8 @@ module mo_dma
         inc = 2'(hdr_fire && TagIdxWidth'(din_hdr_i.tag) == TagIdxWidth'(t))
             + 2'(made_q && TagIdxWidth'(made_tag_q) == TagIdxWidth'(t));
         dec = 2'(done_q && TagIdxWidth'(done_tag_q) == TagIdxWidth'(t))
-            + 2'(wr_done_q && TagIdxWidth'(wr_done_tag_q) == TagIdxWidth'(t));
+            + 2'(wr_done_q && TagIdxWidth'(wr_done_tag_q) == TagIdxWidth'(t))
+            + 2'(skip_q && TagIdxWidth'(skip_tag_q) == TagIdxWidth'(t));
         busy_q[t] <= busy_q[t] + BusyWidth'(inc) - BusyWidth'(dec);
       end
     end

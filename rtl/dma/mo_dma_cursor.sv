@@ -23,6 +23,8 @@ module mo_dma_cursor
     input  logic        req_valid_i,
     output logic        req_ready_o,
     input  cursor_req_t req_i,
+    input  logic        cut_i,        // the current request's packet ended early
+    input  len_t        cut_left_i,   // bytes of that packet that never came
 
     // List cache
     input  logic   [       NumTags-1:0][CacheGroups-1:0] group_valid_i,
@@ -64,6 +66,7 @@ module mo_dma_cursor
   } static_t;
 
   typedef struct packed {
+    len_t      skip;   // bytes to pass over before the next request
     list_idx_t index;
     addr_t     addr;
     len_t      left;
@@ -158,6 +161,10 @@ module mo_dma_cursor
   addr_t            addr_q;
   len_t             left_q;  // bytes left in the current entry
   len_t             req_left_q;  // bytes left in the request
+  len_t             walk_left_q;  // bytes still to pass over without output
+  len_t             defer_q;  // bytes of a cut request to pass over next time
+  logic             walk_q;  // the step in StUpdate was a pass-over
+  logic             walk_on_q;  // walk_left_q is not zero
   logic             silent_q;  // bytes past the response buffer are dropped without error
   logic             first_q;
   chunk_len_t       len_q;
@@ -175,9 +182,17 @@ module mo_dma_cursor
   chunk_len_t       drop_len;
   logic             run_drop;
   logic             run_chunk;
+  logic             run_walk;
+  logic             run_cut;
+  logic             walking;
+  len_t             need;
   logic             out_free;
   logic       [8:0] low_sum;
 
+  // A cut request leaves its unsent bytes to the tag's next request, which passes
+  // over them first. The receive stream then never waits for a long list walk.
+  assign walking     = RespBuf && walk_on_q;
+  assign need        = walking ? walk_left_q : req_left_q;
   assign tag_dead    = dead_i[TagIdxWidth'(req_q.tag)];
   assign past_end    = (left_q == '0) && (index_q >= end_q);
   assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
@@ -193,9 +208,14 @@ module mo_dma_cursor
   logic       pick_req;
   logic       pick_entry;
 
-  assign line_room     = 9'd256 - {1'b0, addr_q[7:0]};
-  assign entry_cap     = (left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, left_q[7:0]};
-  assign req_cap       = (req_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, req_left_q[7:0]};
+  assign line_room = 9'd256 - {1'b0, addr_q[7:0]};
+  assign entry_cap = (left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, left_q[7:0]};
+  chunk_len_t walk_cap;
+  chunk_len_t plain_cap;
+
+  assign walk_cap      = (walk_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, walk_left_q[7:0]};
+  assign plain_cap     = (req_left_q[LenWidth-1:8] != '0) ? 9'd256 : {1'b0, req_left_q[7:0]};
+  assign req_cap       = walking ? walk_cap : plain_cap;
   assign drop_len      = req_cap;
 
   assign entry_sum     = {1'b0, addr_q[7:0]} + entry_cap;
@@ -224,9 +244,12 @@ module mo_dma_cursor
   chunk_t chunk_q;
 
   assign out_free = !chunk_valid_q || chunk_ready_i;
-  assign run_drop  = (state_q == StRun) && (req_left_q != '0) && out_free
+  assign run_cut   = (state_q == StRun) && cut_i && !walking && (req_left_q != '0)
+                   && (req_left_q <= cut_left_i);
+  assign run_walk = (state_q == StRun) && walking && !tag_dead && (left_q != '0);
+  assign run_drop  = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
                    && (tag_dead || (past_end && (silent_q || entry_err_q)));
-  assign run_chunk = (state_q == StRun) && (req_left_q != '0) && out_free
+  assign run_chunk = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
                    && !tag_dead && (left_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,7 +282,7 @@ module mo_dma_cursor
   logic last_of_group;
 
   assign req_ready_o = state_q == StIdle;
-  assign ent_req_o     = (state_q == StRun) && (req_left_q != '0) && !tag_dead
+  assign ent_req_o     = (state_q == StRun) && (need != '0) && !tag_dead && !run_cut
                        && (left_q == '0) && !past_end && group_ready;
   assign ent_addr_o = {TagIdxWidth'(req_q.tag), index_q[SlotIdxWidth-1:0]};
   assign entry_fire = ent_req_o && ent_gnt_i;
@@ -281,6 +304,7 @@ module mo_dma_cursor
   assign dead_tag_o = req_q.tag;
 
   assign cursor_wr = (state_q == StWrite) && !req_q.resp;
+  assign cursor_wdata.skip = defer_q;
   assign cursor_wdata.index = index_q;
   assign cursor_wdata.addr = addr_q;
   assign cursor_wdata.left = left_q;
@@ -305,6 +329,10 @@ module mo_dma_cursor
       addr_q           <= '0;
       left_q           <= '0;
       req_left_q       <= '0;
+      walk_left_q      <= '0;
+      defer_q          <= '0;
+      walk_q           <= 1'b0;
+      walk_on_q        <= 1'b0;
       silent_q         <= 1'b0;
       first_q          <= 1'b0;
       len_q            <= '0;
@@ -325,6 +353,9 @@ module mo_dma_cursor
         end
         StLoad: begin
           req_left_q  <= req_q.length;
+          walk_left_q <= '0;
+          walk_on_q   <= 1'b0;
+          defer_q     <= '0;
           first_q     <= 1'b1;
           entry_err_q <= 1'b0;
           if (RespBuf && req_q.resp) begin
@@ -340,37 +371,53 @@ module mo_dma_cursor
             end_q    <= static_rdata.list_end;
             silent_q <= 1'b0;
           end else begin
-            addr_q   <= cursor_rdata.addr;
-            left_q   <= cursor_rdata.left;
-            index_q  <= cursor_rdata.index;
-            end_q    <= static_rdata.list_end;
-            silent_q <= 1'b0;
+            addr_q      <= cursor_rdata.addr;
+            left_q      <= cursor_rdata.left;
+            index_q     <= cursor_rdata.index;
+            end_q       <= static_rdata.list_end;
+            silent_q    <= 1'b0;
+            walk_left_q <= cursor_rdata.skip;
+            walk_on_q   <= cursor_rdata.skip != '0;
           end
           state_q <= StRun;
         end
         StRun: begin
-          if (req_left_q == '0) begin
+          if (walking && tag_dead) begin
+            walk_left_q <= '0;
+            walk_on_q   <= 1'b0;
+          end else if (run_cut) begin
+            defer_q    <= req_left_q;
+            req_left_q <= '0;
+          end else if (need == '0) begin
             state_q <= StWrite;
           end else if (!tag_dead && past_end && !silent_q && !entry_err_q) begin
             state_q <= StError;
-          end else if (run_drop || run_chunk) begin
+          end else if (run_drop || run_chunk || run_walk) begin
             len_q <= run_drop ? drop_len : chunk_len;
             drop_q <= run_drop;
+            walk_q <= run_walk;
             carry_q <= low_sum[8];
             addr_mid_next_q <= addr_q[AddrSplit-1:8] + 1'b1;
             addr_mid_full_q <= &addr_q[AddrSplit-1:8];
             addr_high_next_q <= addr_q[AddrWidth-1:AddrSplit] + 1'b1;
-            if (run_chunk) begin
+            if (run_chunk || run_walk) begin
               addr_q[7:0] <= low_sum[7:0];
             end
-            first_q <= 1'b0;
+            if (!run_walk) begin
+              first_q <= 1'b0;
+            end
             state_q <= StUpdate;
           end else if (entry_fire) begin
             state_q <= StEntry;
           end
         end
         StUpdate: begin
-          req_left_q <= req_left_q - LenWidth'(len_q);
+          if (walk_q) begin
+            walk_left_q <= walk_left_q - LenWidth'(len_q);
+            walk_on_q   <= walk_left_q != LenWidth'(len_q);
+          end else begin
+            req_left_q <= req_left_q - LenWidth'(len_q);
+          end
           if (!drop_q) begin
             left_q <= left_q - LenWidth'(len_q);
             if (carry_q) begin
@@ -429,7 +476,11 @@ module mo_dma_cursor
   rel_stable_a :
   assert property (rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_tag_o));
   no_chunk_and_entry_a :
-  assert property (!(entry_fire && (run_drop || run_chunk)));
+  assert property (!(entry_fire && (run_drop || run_chunk || run_walk)));
+  walk_flag_a :
+  assert property (walk_on_q == (walk_left_q != '0));
+  one_step_a :
+  assert property ($onehot0({run_drop, run_chunk, run_walk, run_cut}));
 `endif
 
 endmodule

@@ -23,9 +23,16 @@ module mo_dma_din
     output logic        creq_valid_o,
     input  logic        creq_ready_i,
     output cursor_req_t creq_o,
+    input  logic        creq_done_i,
+    output logic        cut_o,
+    output len_t        cut_left_o,
     input  logic        chunk_valid_i,
     output logic        chunk_ready_o,
     input  chunk_t      chunk_i,
+
+    // Chunks passed over after a cut, counted as made by the cursor
+    output logic skip_valid_o,
+    output tag_t skip_tag_o,
 
     // Write channels
     output logic     burst_valid_o,
@@ -102,74 +109,163 @@ module mo_dma_din
   );
 
   // BEAT INTAKE
+  // A packet may end before its declared length (a cut). Its bytes up to there
+  // are written, and the rest of its chunks are passed over without writes.
   logic                      in_active_q;
   len_t                      in_left_q;
+  logic                      in_last_q;  // in_left_q fits in one beat
   logic [               3:0] beat_bytes;
   logic                      beat_fire;
+  logic                      cut_beat;
+  logic                      cut_fire;
   logic                      packet_end;
   logic [HoldCountWidth-1:0] hold_count_q;
+  logic                      bound_active_q;
 
-  assign beat_bytes       = (in_left_q[LenWidth-1:3] != '0) ? 4'(BeatBytes) : 4'(in_left_q[2:0]);
-  assign din_beat_ready_o = in_active_q && (32'(hold_count_q) <= HoldBytes - BeatBytes);
-  assign beat_fire        = din_beat_valid_i && din_beat_ready_o;
-  assign packet_end       = beat_fire && (in_left_q <= BeatLen);
-  assign len_pop          = (!in_active_q || packet_end) && len_valid;
+  // A second cut waits while the first one is still being handed over.
+  assign beat_bytes = in_last_q ? 4'(in_left_q[3:0]) : 4'(BeatBytes);
+  assign cut_beat = din_beat_i.last && !in_last_q;
+  assign din_beat_ready_o = in_active_q && (32'(hold_count_q) <= HoldBytes - BeatBytes)
+                          && !(cut_beat && (bound_active_q || notice_q));
+  assign beat_fire = din_beat_valid_i && din_beat_ready_o;
+  assign cut_fire = beat_fire && cut_beat;
+  assign packet_end = beat_fire && (in_last_q || din_beat_i.last);
+  assign len_pop = (!in_active_q || packet_end) && len_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_active_q <= 1'b0;
       in_left_q   <= '0;
+      in_last_q   <= 1'b0;
     end else if (len_pop) begin
       in_active_q <= len_head != '0;
       in_left_q   <= len_head;
+      in_last_q   <= len_head <= BeatLen;
     end else if (packet_end) begin
       in_active_q <= 1'b0;
       in_left_q   <= '0;
+      in_last_q   <= 1'b0;
     end else if (beat_fire) begin
       in_left_q <= in_left_q - BeatLen;
+      in_last_q <= in_left_q <= 2 * BeatLen;
     end
   end
 
+  // CUT NOTICE
+  // Packets are numbered in header order, which is also the cursor's request
+  // order. The cursor runs at most two packets ahead of the intake and three
+  // behind, so three bits tell a pending request from a finished one. The notice
+  // carries the bytes that never came, and the cursor stops once no more than
+  // those are left in the request.
+  localparam int unsigned PktIdxWidth = 3;
+
+  logic [PktIdxWidth-1:0] next_pkt_q;
+  logic [PktIdxWidth-1:0] in_pkt_q;
+  logic [PktIdxWidth-1:0] cursor_pkt_q;
+  logic [PktIdxWidth-1:0] pkt_ahead;
+  logic                   notice_q;
+  logic [PktIdxWidth-1:0] notice_pkt_q;
+  len_t                   missing_q;
+
+  assign pkt_ahead = in_pkt_q - cursor_pkt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_pkt_q   <= '0;
+      in_pkt_q     <= '0;
+      cursor_pkt_q <= '0;
+      notice_q     <= 1'b0;
+      notice_pkt_q <= '0;
+    end else begin
+      if (len_pop) begin
+        in_pkt_q   <= next_pkt_q;
+        next_pkt_q <= next_pkt_q + 1'b1;
+      end
+      if (creq_done_i) begin
+        cursor_pkt_q <= cursor_pkt_q + 1'b1;
+      end
+      if (cut_fire && (pkt_ahead < PktIdxWidth'(4))
+          && !(creq_done_i && (in_pkt_q == cursor_pkt_q))) begin
+        notice_q     <= 1'b1;
+        notice_pkt_q <= in_pkt_q;
+      end else if (creq_done_i && (notice_pkt_q == cursor_pkt_q)) begin
+        notice_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_fire) begin
+      missing_q <= in_left_q - BeatLen;
+    end
+  end
+
+  assign cut_o = notice_q && (notice_pkt_q == cursor_pkt_q);
+  assign cut_left_o = missing_q;
+
   // CURRENT CHUNK
-  logic                           ck_valid_q;
+  logic                            ck_valid_q;
   // Request boundaries do not matter here, packets end on chunk ends.
   // verilator lint_off UNUSEDSIGNAL
-  chunk_t                         ck_q;
+  chunk_t                          ck_q;
   // verilator lint_on UNUSEDSIGNAL
-  chunk_len_t                     ck_left_q;
-  beat_idx_t                      ck_rows_q;
+  chunk_len_t                      ck_left_q;
+  beat_idx_t                       ck_rows_q;
 
   // ROW BUILD
   // The lane, byte count and last flag of the next row are registered with the
   // chunk, so the row check starts from flip-flops.
-  logic       [  HoldBytes*8-1:0] hold_q;
-  logic       [    LaneWidth-1:0] lane_q;
-  logic       [      LaneWidth:0] row_bytes_q;
-  logic                           last_row_q;
-  logic                           hold_enough_q;  // hold count covers the row
-  logic       [    LaneWidth-1:0] load_lane;
-  logic       [      LaneWidth:0] load_room;
-  logic       [      LaneWidth:0] load_bytes;
-  chunk_len_t                     next_left;
-  logic       [      LaneWidth:0] next_bytes;
-  logic       [      LaneWidth:0] row_bytes_next;
-  logic                           row_fire;
-  logic                           chunk_end;
-  logic                           row_write;
-  logic       [BufCountWidth-1:0] rows_free_q;
-  logic                           burst_in_ready;
-  logic       [ AxiDataWidth-1:0] row_data;
-  logic       [ AxiStrbWidth-1:0] row_strb;
+  logic       [   HoldBytes*8-1:0] hold_q;
+  logic       [     LaneWidth-1:0] lane_q;
+  logic       [       LaneWidth:0] row_bytes_q;
+  logic                            last_row_q;
+  logic                            hold_enough_q;  // hold count covers the row
+  logic       [     LaneWidth-1:0] load_lane;
+  logic       [       LaneWidth:0] load_room;
+  logic       [       LaneWidth:0] load_bytes;
+  chunk_len_t                      next_left;
+  logic       [       LaneWidth:0] next_bytes;
+  logic       [       LaneWidth:0] row_bytes_next;
+  logic                            row_fire;
+  logic                            chunk_end;
+  logic                            row_write;
+  logic       [ BufCountWidth-1:0] rows_free_q;
+  logic                            burst_in_ready;
+  logic       [  AxiDataWidth-1:0] row_data;
+  logic       [  AxiStrbWidth-1:0] row_strb;
+
+  // CUT BOUNDARY
+  // After a cut, bound_q counts the hold bytes up to the end of the cut packet.
+  // The row that uses them up takes only what is left and ends its chunk there,
+  // so the burst is cut short before its AW is issued. Later chunks of that
+  // packet are passed over until the next packet's first chunk.
+  logic       [HoldCountWidth-1:0] bound_q;
+  logic                            pass_q;  // passing over the cut packet's chunks
+  logic       [       LaneWidth:0] take;
+  logic                            bound_end;
+  logic                            chunk_take;
+  logic                            chunk_pass;
+
+  // A row can always fire while a boundary is counted, because every byte up to
+  // the boundary is already in the hold register.
+  assign take = (bound_active_q && ({1'b0, bound_q} < {1'b0, HoldCountWidth'(row_bytes_q)}))
+              ? (LaneWidth + 1)'(bound_q) : row_bytes_q;
 
   // Dropped rows only drain the realigner, so they never wait for buffer space.
-  assign row_fire  = ck_valid_q && hold_enough_q
+  assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
                    && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
-  assign chunk_end = row_fire && last_row_q;
+  assign bound_end = bound_active_q && row_fire && (bound_q == HoldCountWidth'(take));
+  assign chunk_end = row_fire && (last_row_q || bound_end);
   assign row_write = row_fire && !ck_q.drop;
   assign chunk_ready_o = !ck_valid_q || chunk_end;
+  assign chunk_take = chunk_valid_i && chunk_ready_o;
+  assign chunk_pass = chunk_take && !chunk_i.first && (pass_q || bound_end);
+
+  assign skip_valid_o = chunk_pass && !chunk_i.drop;
+  assign skip_tag_o = chunk_i.tag;
 
   assign row_data = hold_q[AxiDataWidth-1:0] << {lane_q, 3'b000};
-  assign row_strb = AxiStrbWidth'(((17'd1 << row_bytes_q) - 17'd1) << lane_q);
+  assign row_strb = AxiStrbWidth'(((17'd1 << take) - 17'd1) << lane_q);
 
   // NEXT ROW
   assign load_lane = chunk_i.drop ? '0 : chunk_i.addr[LaneWidth-1:0];
@@ -198,7 +294,7 @@ module mo_dma_din
       row_bytes_q <= '0;
       last_row_q  <= 1'b0;
     end else if (chunk_ready_o) begin
-      ck_valid_q  <= chunk_valid_i;
+      ck_valid_q  <= chunk_valid_i && !chunk_pass;
       ck_q        <= chunk_i;
       ck_left_q   <= chunk_i.len;
       ck_rows_q   <= '0;
@@ -227,8 +323,8 @@ module mo_dma_din
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
   assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
   assign merged = hold_q | (beat_bits << {hold_count_q, 3'b000});
-  assign merged_after_row = merged >> {row_bytes_q, 3'b000};
-  assign count_after_row = hold_count_q - HoldCountWidth'(row_bytes_q);
+  assign merged_after_row = merged >> {take, 3'b000};
+  assign count_after_row = hold_count_q - HoldCountWidth'(take);
   assign count_next       = (row_fire ? count_after_row : hold_count_q)
                           + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
 
@@ -240,6 +336,29 @@ module mo_dma_din
     end else if (row_fire || beat_fire) begin
       hold_q       <= row_fire ? merged_after_row : merged;
       hold_count_q <= count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_active_q <= 1'b0;
+      bound_q        <= '0;
+      pass_q         <= 1'b0;
+    end else begin
+      if (cut_fire) begin
+        bound_active_q <= 1'b1;
+        bound_q        <= count_next;
+      end else if (bound_end) begin
+        bound_active_q <= 1'b0;
+        bound_q        <= '0;
+      end else if (bound_active_q && row_fire) begin
+        bound_q <= bound_q - HoldCountWidth'(take);
+      end
+      if (chunk_take && chunk_i.first) begin
+        pass_q <= 1'b0;
+      end else if (bound_end) begin
+        pass_q <= 1'b1;
+      end
     end
   end
 
@@ -349,7 +468,17 @@ module mo_dma_din
   hold_enough_a :
   assert property (ck_valid_q |-> hold_enough_q == (hold_count_q >= HoldCountWidth'(row_bytes_q)));
   beat_last_a :
-  assert property (beat_fire |-> din_beat_i.last == (in_left_q <= BeatLen));
+  assert property (beat_fire && in_left_q <= BeatLen |-> din_beat_i.last);
+  in_last_a :
+  assert property (in_active_q |-> in_last_q == (in_left_q <= BeatLen));
+  bound_inside_a :
+  assert property (bound_active_q |-> bound_q != '0 && bound_q <= hold_count_q);
+  take_inside_a :
+  assert property (row_fire |-> take <= row_bytes_q && 32'(take) <= 32'(hold_count_q));
+  cut_after_bound_a :
+  assert property (cut_fire |-> !bound_active_q && !notice_q);
+  cursor_window_a :
+  assert property (pkt_ahead < PktIdxWidth'(4) || pkt_ahead > PktIdxWidth'(5));
   rows_range_a :
   assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
   w_fifo_room_a :

@@ -124,6 +124,7 @@ module tb_dma;
   int ready_pct = 80;  // AR, AW and W ready probability
   int interleave = 1;  // R beats of different IDs interleave
   int din_gap_pct = 10;  // idle cycles between Data In beats
+  int cut_pct = 0;  // Data In packets that end before their declared length
   int go_ready_pct = 70;
 
   function automatic void fail(string msg);
@@ -641,10 +642,14 @@ module tb_dma;
   end
 
   // Queues one Data In or response buffer packet, and records the bytes it must write.
+  // A packet cut short carries only its first sent bytes (whole beats), and the
+  // bytes past them must stay as they were.
   task automatic send_din(input int tag, input din_kind_e kind, input int offset, input int length,
-                          input cmd_t c, input bit write_ok);
+                          input cmd_t c, input bit write_ok, input int sent = -1);
     din_hdr_t h;
     bit [7:0] bytes[];
+    int carried;
+    carried = (sent < 0 || sent > length) ? length : sent;
     h.kind = kind;
     h.tag = tag_t'(tag);
     h.offset = len_t'(offset);
@@ -655,7 +660,8 @@ module tb_dma;
       longint unsigned a;
       if (kind == DinRespBuf) a = (i < c.resp_len) ? c.resp_addr + i : Unmapped;
       else a = c.host[offset+i];
-      if (write_ok && a != Unmapped && !(kind == DinData && offset + i >= c.first_bad)) begin
+      if (write_ok && a != Unmapped && i < carried
+          && !(kind == DinData && offset + i >= c.first_bad)) begin
         if (expect_mem.exists(a)) fail($sformatf("testbench reuses address %h", a));
         expect_mem[a] = bytes[i];
         owner_tag[a] = c.tag;
@@ -669,15 +675,15 @@ module tb_dma;
       $fwrite(dbg_fd, "\n");
     end
     hdr_q.push_back(h);
-    for (int b = 0; b < (length + 7) / 8; b++) begin
+    for (int b = 0; b < (carried + 7) / 8; b++) begin
       link_beat_t beat;
       beat.data = '0;
       beat.keep = '0;
-      for (int j = 0; j < 8 && 8 * b + j < length; j++) begin
+      for (int j = 0; j < 8 && 8 * b + j < carried; j++) begin
         beat.data[8*j+:8] = bytes[8*b+j];
         beat.keep[j] = 1'b1;
       end
-      beat.last = (b == (length + 7) / 8 - 1);
+      beat.last = (b == (carried + 7) / 8 - 1);
       beat_q.push_back(beat);
     end
   endtask
@@ -935,6 +941,7 @@ module tb_dma;
     int sent_douts = 0;
     int err_before = tag_err_count[tag];
     bit expect_err;
+    bit maybe_err = 0;
     bit exact;
     err_code_e want_code;
 
@@ -980,8 +987,14 @@ module tb_dma;
       int off = 0;
       while (off < length) begin
         int n = $urandom_range(max_pkt, 1);
+        int sent = -1;
         if (n > length - off) n = length - off;
-        send_din(tag, DinData, off, n, c, fault != FaultListAxi);
+        if (n > 8 && $urandom_range(99) < cut_pct) sent = 8 * $urandom_range((n - 1) / 8, 1);
+        // A list or write fault may lie in bytes that never came. A list fault is
+        // then found only if a later packet of the tag walks past it.
+        if (sent >= 0 && c.first_bad >= off + sent && c.first_bad < off + n) maybe_err = 1;
+        if (sent >= 0 && fault == FaultDataAxi) maybe_err = 1;
+        send_din(tag, DinData, off, n, c, fault != FaultListAxi, sent);
         sent_hdrs++;
         off += n;
         if ($urandom_range(3) == 0) begin
@@ -1034,6 +1047,7 @@ module tb_dma;
     if (exact) begin
       if (dir == 1 && fault != FaultListAxi) begin
         for (int i = 0; i < length && i < c.first_bad; i++) begin
+          if (!expect_mem.exists(c.host[i])) continue;  // past a cut
           if (mem_byte(c.host[i]) != expect_mem[c.host[i]]) begin
             fail($sformatf("tag %0d offset %0d not written when busy fell", tag, i));
             break;
@@ -1042,7 +1056,9 @@ module tb_dma;
       end
     end
 
-    if (expect_err) begin
+    if (expect_err && maybe_err && tag_err_count[tag] == err_before) begin
+      // no error, the faulty bytes were cut
+    end else if (expect_err) begin
       if (tag_err_count[tag] != err_before + 1) begin
         fail($sformatf("tag %0d: %0d tag errors, expected one", tag, tag_err_count[tag] - err_before
              ));
@@ -1246,6 +1262,82 @@ module tb_dma;
     free_tags.push_back(tag);
   endtask
 
+  // Read A's first packet ends after one beat of 32 KiB, while read B's packets
+  // follow. The stream may stall only for the burst in flight.
+  task automatic cut_probe();
+    cmd_t ca = new;
+    cmd_t cb = new;
+    alloc_t a;
+    int tag_a;
+    int tag_b;
+    longint unsigned stall;
+    int go_a;
+    int go_b;
+    lat_min = 150;
+    lat_max = 150;
+    ready_pct = 100;
+    din_gap_pct = 0;
+    tag_a = free_tags.pop_front();
+    tag_b = free_tags.pop_front();
+    go_a = go_count[tag_a];
+    go_b = go_count[tag_b];
+    make_cmd(ca, tag_a, 1, 65536, FaultNone, 1);
+    make_cmd(cb, tag_b, 1, 131072, FaultNone, 1);
+    a = '0;
+    a.tag = tag_t'(tag_a);
+    a.kind = DescScsi;
+    a.dir = DirRead;
+    a.exp_len = 65536;
+    a.list_addr = ca.list_addr;
+    a.list_count = 16'(ca.entry_len.size());
+    tag_live[tag_a] = 1;
+    alloc_q.push_back(a);
+    a.tag = tag_t'(tag_b);
+    a.exp_len = 131072;
+    a.list_addr = cb.list_addr;
+    a.list_count = 16'(cb.entry_len.size());
+    tag_live[tag_b] = 1;
+    alloc_q.push_back(a);
+    while (go_count[tag_a] == go_a || go_count[tag_b] == go_b) @(posedge clk);
+    send_din(tag_b, DinData, 0, 16384, cb, 1'b1);
+    send_din(tag_a, DinData, 0, 32768, ca, 1'b1, 8);
+    send_din(tag_b, DinData, 16384, 32768, cb, 1'b1);
+    while (beat_q.size() > 4096) @(posedge clk);
+    stall = 0;
+    while (beat_q.size() != 0) begin
+      @(posedge clk);
+      if (din_beat_valid && !din_beat_ready) stall++;
+    end
+    $display("[%0d] cut probe: %0d stalled cycles from the cut to the next packet's end", cycle,
+             stall);
+    if (stall > 16) fail("receive stream held past the burst in flight after a cut");
+    send_din(tag_b, DinData, 49152, 81920, cb, 1'b1);
+    send_din(tag_a, DinData, 32768, 32768, ca, 1'b1);
+    while (beat_q.size() != 0 || busy[tag_a] || busy[tag_b]) @(posedge clk);
+    wait_cycles(20);
+    for (int i = 0; i < 65536; i++) begin
+      if (i >= 8 && i < 32768) begin
+        if (mem_byte(ca.host[i]) != pattern(ca.host[i])) begin
+          fail($sformatf("cut packet wrote offset %0d", i));
+          break;
+        end
+      end else if (mem_byte(ca.host[i]) != expect_mem[ca.host[i]]) begin
+        fail($sformatf("tag %0d offset %0d not written", tag_a, i));
+        break;
+      end
+    end
+    for (int i = 0; i < 131072; i++) begin
+      if (mem_byte(cb.host[i]) != expect_mem[cb.host[i]]) begin
+        fail($sformatf("tag %0d offset %0d not written", tag_b, i));
+        break;
+      end
+    end
+    tag_live[tag_a] = 0;
+    tag_live[tag_b] = 0;
+    free_tags.push_back(tag_a);
+    free_tags.push_back(tag_b);
+  endtask
+
   task automatic default_settings();
     lat_min = 20;
     lat_max = 200;
@@ -1292,6 +1384,11 @@ module tb_dma;
       reset_dut(4);
       $display("[%0d] reset in mid-traffic", cycle);
       random_phase("after reset", 120, 24, 4, 12000, 3000, 20);
+    end else if (test_name == "dma_cut") begin
+      cut_probe();
+      default_settings();
+      cut_pct = 30;
+      random_phase("cut Data In", 150, 24, 4, 20000, 4000, 10);
     end else if (test_name == "dma_perf") begin
       latency_probe();
       perf_reads("reads, 4 KiB entries at odd alignment", 32, 3, 5.0);
