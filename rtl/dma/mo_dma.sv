@@ -411,6 +411,7 @@ module mo_dma
   dma_err_t                      err_pick;
   logic     [        NumErr-1:0] src_reported;
   logic                          err_out_q;
+  logic                          err_any_q;
   dma_err_t                      err_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,8 +424,8 @@ module mo_dma
           dead_q[TagIdxWidth'(dead_tag[s])] <= 1'b1;
         end
       end
-      if (err_any) begin
-        reported_q[TagIdxWidth'(err_pick.tag)] <= 1'b1;
+      if (err_any_q) begin
+        reported_q[TagIdxWidth'(err_out.tag)] <= 1'b1;
       end
       if (alloc_valid_i) begin
         dead_q[TagIdxWidth'(alloc_i.tag)]     <= 1'b0;
@@ -448,11 +449,14 @@ module mo_dma
   );
 
   // Each source looks up its own reported flag while the arbiter picks, so the
-  // flag read does not wait for the picked tag.
+  // flag read does not wait for the picked tag. The flag is set a cycle after the
+  // pick, from the registered report, and the registered tag stands in for it
+  // in that cycle.
   always_comb begin
     err_pick = '0;
     for (int s = 0; s < NumErr; s++) begin
-      src_reported[s] = reported_q[TagIdxWidth'(err_src[s].tag)];
+      src_reported[s] = reported_q[TagIdxWidth'(err_src[s].tag)]
+                      || (err_any_q && (err_out.tag == err_src[s].tag));
       if (err_gnt[s]) begin
         err_pick = dma_err_t'(err_pick | err_src[s]);
       end
@@ -462,9 +466,11 @@ module mo_dma
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_out_q <= 1'b0;
+      err_any_q <= 1'b0;
       err_out   <= '0;
     end else begin
       err_out_q <= |(err_gnt & ~src_reported);
+      err_any_q <= err_any;
       if (err_any) begin
         err_out <= err_pick;
       end

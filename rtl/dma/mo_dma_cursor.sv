@@ -165,6 +165,7 @@ module mo_dma_cursor
   len_t             defer_q;  // bytes of a cut request to pass over next time
   logic             walk_q;  // the step in StUpdate was a pass-over
   logic             walk_on_q;  // walk_left_q is not zero
+  logic             cut_fit_q;  // no more than the missing bytes are left
   logic             silent_q;  // bytes past the response buffer are dropped without error
   logic             first_q;
   chunk_len_t       len_q;
@@ -244,8 +245,7 @@ module mo_dma_cursor
   chunk_t chunk_q;
 
   assign out_free = !chunk_valid_q || chunk_ready_i;
-  assign run_cut   = (state_q == StRun) && cut_i && !walking && (req_left_q != '0)
-                   && (req_left_q <= cut_left_i);
+  assign run_cut = (state_q == StRun) && cut_i && cut_fit_q && !walking && (req_left_q != '0);
   assign run_walk = (state_q == StRun) && walking && !tag_dead && (left_q != '0);
   assign run_drop  = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
                    && (tag_dead || (past_end && (silent_q || entry_err_q)));
@@ -310,6 +310,16 @@ module mo_dma_cursor
   assign cursor_wdata.left = left_q;
   assign done_valid_o = state_q == StWrite;
   assign done_tag_o = req_q.tag;
+
+  // The cut compare is registered. The request only shrinks while it runs, so a
+  // stale yes stays right. It starts over for each notice and each new request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_fit_q <= 1'b0;
+    end else begin
+      cut_fit_q <= cut_i && (state_q != StLoad) && (req_left_q <= cut_left_i);
+    end
+  end
 
   // UPPER ADDRESS
   // The address above the 256-byte line is incremented in two parts.

@@ -324,7 +324,6 @@ module mo_dma_dout
   logic [   HoldBytes*8-1:0] hold_q;
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      err_q;
-  logic                      emit_full;
   logic                      emit;
   logic [HoldCountWidth-1:0] emit_bytes;
   logic [HoldCountWidth-1:0] count_mid;
@@ -333,11 +332,44 @@ module mo_dma_dout
   logic [   HoldBytes*8-1:0] r1_bits;
   logic [  AxiDataWidth-1:0] emit_mask;
 
-  assign emit_full  = hold_count_q >= HoldCountWidth'(AxiStrbWidth);
-  assign emit_last  = tail_q && (hold_count_q <= HoldCountWidth'(AxiStrbWidth));
-  assign emit       = emit_full || emit_last;
-  assign emit_bytes = emit_last ? hold_count_q : (emit ? HoldCountWidth'(AxiStrbWidth) : '0);
-  assign count_mid  = hold_count_q - emit_bytes;
+  // The emit decision for a cycle is made at the end of the cycle before, from
+  // the next count and tail flag, because the hold count steers every shifter
+  // below and has a wide fan-out.
+  logic                      emit_last_q;
+  logic                      emit_q;
+  logic [HoldCountWidth-1:0] emit_bytes_q;
+  logic [HoldCountWidth-1:0] count_mid_q;
+  logic [HoldCountWidth-1:0] count_next;
+  logic                      tail_next;
+  logic                      last_next;
+  logic                      emit_next;
+  logic [HoldCountWidth-1:0] bytes_next;
+
+  assign emit_last = emit_last_q;
+  assign emit = emit_q;
+  assign emit_bytes = emit_bytes_q;
+  assign count_mid = count_mid_q;
+
+  assign count_next = (emit || r1_valid_q)
+                    ? count_mid + (r1_valid_q ? HoldCountWidth'(r1_bytes_q) : '0) : hold_count_q;
+  assign tail_next = (tail_q && !emit_last) || (r1_valid_q && r1_last_q);
+  assign last_next = tail_next && (count_next <= HoldCountWidth'(AxiStrbWidth));
+  assign emit_next = (count_next >= HoldCountWidth'(AxiStrbWidth)) || last_next;
+  assign bytes_next = last_next ? count_next : (emit_next ? HoldCountWidth'(AxiStrbWidth) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_last_q  <= 1'b0;
+      emit_q       <= 1'b0;
+      emit_bytes_q <= '0;
+      count_mid_q  <= '0;
+    end else begin
+      emit_last_q  <= last_next;
+      emit_q       <= emit_next;
+      emit_bytes_q <= bytes_next;
+      count_mid_q  <= count_next - bytes_next;
+    end
+  end
 
   assign r1_shifted = r1_data >> {r1_lane_q, 3'b000};
   assign r1_mask    = AxiDataWidth'((129'd1 << {r1_bytes_q, 3'b000}) - 129'd1);
@@ -353,11 +385,11 @@ module mo_dma_dout
       err_q        <= 1'b0;
     end else begin
       if (emit || r1_valid_q) begin
-        hold_q       <= (hold_q >> {emit_bytes, 3'b000}) | (r1_bits << {count_mid, 3'b000});
-        hold_count_q <= count_mid + (r1_valid_q ? HoldCountWidth'(r1_bytes_q) : '0);
+        hold_q <= (hold_q >> {emit_bytes, 3'b000}) | (r1_bits << {count_mid, 3'b000});
       end
-      tail_q <= (tail_q && !emit_last) || (r1_valid_q && r1_last_q);
-      err_q  <= (err_q && !emit_last) || (r1_valid_q && r1_err_q);
+      hold_count_q <= count_next;
+      tail_q <= tail_next;
+      err_q <= (err_q && !emit_last) || (r1_valid_q && r1_err_q);
     end
   end
 
@@ -387,7 +419,11 @@ module mo_dma_dout
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); hold_range_a :
+  default disable iff (!rst_ni); emit_ahead_a :
+  assert property (emit_q == ((hold_count_q >= HoldCountWidth'(AxiStrbWidth))
+                              || (tail_q && hold_count_q <= HoldCountWidth'(AxiStrbWidth)))
+                   && count_mid_q == hold_count_q - emit_bytes_q);
+  hold_range_a :
   assert property (32'(hold_count_q) < HoldBytes);
   free_range_a :
   assert property (32'(free_rows_q) <= ReadBufRows);
