@@ -105,7 +105,7 @@ module mo_dma_axi_rd
   axi_ax_t                      ar_q;
   logic                         ar_free;
   logic                         ar_load;
-  logic                         lead_q;
+  logic    [               1:0] lead_q;  // idle AR cycles left
   logic    [        NumSrc-1:0] src_req;
   logic                         arb_valid;
   logic    [        NumSrc-1:0] arb_grant;
@@ -120,7 +120,7 @@ module mo_dma_axi_rd
   logic                         data_fire;
 
   assign ar_free = !ar_valid_q || ar_ready_i;
-  assign ar_load = ar_free && !lead_q;
+  assign ar_load = ar_free && (lead_q == '0);
 
   assign src_req[SrcDesc] = desc_req_valid_i && meta_free_any;
   assign src_req[SrcList] = list_req_valid_i && meta_free_any;
@@ -130,15 +130,17 @@ module mo_dma_axi_rd
   // grant never queues behind them. Their own IDs keep them from starving the rest.
   assign data_first = src_req[SrcData];
 
-  // AR stays idle for a cycle after the first read of a Data Out request. Read data
-  // of different IDs may interleave beat by beat, and this lets the first two beats
-  // of that read return before any later read is due, so the first 16 packed bytes
-  // are not held up when the read starts inside a beat.
+  // AR stays idle for three cycles after the first read of a Data Out request.
+  // Read data of different IDs may interleave beat by beat, and the gap lets the
+  // first beats of that read return before any later read is due, so the first
+  // 16 packed bytes are not held up when the read starts inside a beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_q <= 1'b0;
-    end else begin
-      lead_q <= data_fire && data_req_i.first;
+      lead_q <= '0;
+    end else if (data_fire && data_req_i.first) begin
+      lead_q <= 2'd3;
+    end else if (lead_q != '0) begin
+      lead_q <= lead_q - 1'b1;
     end
   end
 

@@ -121,6 +121,7 @@ module mo_dma_din
   logic                      packet_end;
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      bound_active_q;
+  logic                      notice_q;  // a cut waits for the cursor to stop its request
 
   // A second cut waits while the first one is still being handed over.
   assign beat_bytes = in_last_q ? 4'(in_left_q[3:0]) : 4'(BeatBytes);
@@ -163,7 +164,6 @@ module mo_dma_din
   logic [PktIdxWidth-1:0] in_pkt_q;
   logic [PktIdxWidth-1:0] cursor_pkt_q;
   logic [PktIdxWidth-1:0] pkt_ahead;
-  logic                   notice_q;
   logic [PktIdxWidth-1:0] notice_pkt_q;
   len_t                   missing_q;
 
