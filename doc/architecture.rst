@@ -199,3 +199,128 @@ already retiring, its DMA busy bit is clear (no write unacknowledged and no
 list read outstanding), it holds no grant, the transmit builder holds no
 command entry for it, and no task management slot has it in scope. The pick
 sets the retiring flag, and the free clears it along with live.
+
+Write latency budget
+--------------------
+
+The first Data Out beat of a grant must leave within the memory latency plus 24
+cycles of the RTT's last beat. We count the engine's own part in two pieces:
+from the RTT's last beat on the link to the AR handshake of the read that holds
+the grant's first byte, and from that read's first R beat to the first header
+beat of the Data Out UPIU on the link. Each stage below is one register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Cycles
+   * - Receive checks and grant
+     - receive parser
+     - 3
+   * - Grant loaded into the cursor (an idle engine skips the grant queue)
+     - RTT engine
+     - 1
+   * - Segment opened and read request registered
+     - RTT engine
+     - 1
+   * - Cursor table read
+     - DMA
+     - 1
+   * - Cursor loaded
+     - DMA
+     - 1
+   * - Scatter entry read, when the cursor sits at an entry end
+     - DMA
+     - 2
+   * - Chunk registered
+     - DMA
+     - 1
+   * - AR registered
+     - DMA
+     - 1
+   * - **RTT to AR**
+     -
+     - **11**
+   * - R beat registered
+     - DMA
+     - 1
+   * - Row picked from the landing beat, bypassing the read buffer
+     - DMA
+     - 1
+   * - Packer hold register (one more when the read starts inside a beat)
+     - DMA
+     - 1 or 2
+   * - Packed beat registered
+     - DMA
+     - 1
+   * - Segment offered on its first beat
+     - RTT engine
+     - 1
+   * - Packet pick, first header beat registered on the link
+     - transmit builder
+     - 1
+   * - **R to header**
+     -
+     - **6 or 7**
+   * - **Total, against 24**
+     -
+     - **17 or 18**
+
+The budget leaves 6 cycles of margin. The entry read is always needed for the
+first grant of a tag and whenever the previous grant ended on an entry end, so
+it is counted.
+
+We removed stages rather than shortening them:
+
+- A grant that finds the RTT engine idle and its queue empty loads the cursor
+  directly, and the first read request leaves in the next cycle.
+- A segment is offered to the transmit builder when its first packed beat
+  arrives from the DMA. The header takes four link beats, so the rest of the
+  data is buffered before it is needed, and a stall inside the packet is legal.
+- The read beat that the row pick is waiting for goes straight into the packer
+  instead of through the read buffer.
+- The segment offset and remainder of a grant are kept one segment ahead, so no
+  32-bit add or compare sits between the grant and the read request.
+
+Descriptor, list and completion traffic must not delay a Data Out read:
+
+- Data Out reads win the AR port over descriptor and list reads.
+- Ten of the 16 read IDs belong to Data Out reads, so a full set of descriptor
+  and list reads never blocks one.
+- After the first read of a Data Out request, AR stays idle for three cycles.
+  Read data of different IDs may interleave beat by beat, and the gap lets the
+  first beats of that read return before a later read is due.
+
+Read data can still wait behind older reads that the memory returns first, and
+a segment waits for a packet that the transmit builder has already started.
+Neither wait is part of the budget above.
+
+The top-level tests measure the RTT's last beat to the header's first beat
+against the memory latency seen at the AXI port (151 cycles) plus 24, seed 1
+out of order and seed 2 in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Out of order
+     - In order
+     - Target
+   * - ``perf_write_latency_q1``
+     - 173
+     - 170
+     - 175
+   * - ``perf_write_latency_q32``
+     - 172
+     - 173
+     - 175
+   * - ``perf_write_latency_busy``
+     - 268
+     - 200
+     - 175
+
+The typical RTT takes 169 cycles, 18 of them in the engine. In the busy test
+the longest cases come from the receive stream being held for up to about 100
+cycles before the RTT is decided, while the grant to header part stays within
+166 to 180 cycles.
