@@ -103,9 +103,11 @@ module mo_tm_slot
   // SEQUENCE NUMBERS
   // The next number is the lowest free one above the current number, else the
   // lowest free one, so no rotate or adder sits on the path. The result is
-  // registered and is one cycle old at a doorbell. That is safe because a
-  // number is only taken by the slot's own timeout, and the slot stays busy
-  // for at least two cycles after it.
+  // registered and is one cycle old at a doorbell. A number is only taken by
+  // the slot's own timeout, and the slot stays busy for at least two cycles
+  // after it. A number freed by a late answer in the cycle before the doorbell
+  // is missed by the search, so it is compared against the search result and
+  // taken instead when it comes first after the current number.
   tm_seq_t                   next_seq;
   tm_seq_t                   next_seq_q;
   logic                      none_free_q;
@@ -119,6 +121,15 @@ module mo_tm_slot
       above[i] = TmSeqWidth'(i) > seq_q;
     end
   end
+
+  tm_seq_t late_seq_q;
+  tm_seq_t late_distance;
+  tm_seq_t next_distance;
+  logic    late_first;
+
+  assign late_distance = late_seq_q - seq_q - 1'b1;
+  assign next_distance = next_seq_q - seq_q - 1'b1;
+  assign late_first    = late_q && late_distance < next_distance;
 
   assign free_bits   = ~timed_out_q;
   assign first_above = lowest_index(free_bits & above);
@@ -231,6 +242,7 @@ module mo_tm_slot
       service_q      <= '0;
       result_q       <= 1'b0;
       late_q         <= 1'b0;
+      late_seq_q     <= '0;
       timeout_q      <= 1'b0;
     end else begin
       state_q   <= state_d;
@@ -244,7 +256,7 @@ module mo_tm_slot
         found_q        <= 1'b0;
         lose_pending_q <= 1'b0;
         if (!fatal_i && tm_func_known(req_i.func)) begin
-          seq_q <= next_seq_q;
+          seq_q <= late_first ? late_seq_q : next_seq_q;
         end
       end
 
@@ -270,7 +282,8 @@ module mo_tm_slot
       end
 
       // A late answer frees the number of its timed-out request.
-      late_q <= resp_valid_i && !resp_match;
+      late_q     <= resp_valid_i && !resp_match;
+      late_seq_q <= resp_i.seq;
       if (resp_valid_i && !resp_match) begin
         timed_out_q[resp_i.seq] <= 1'b0;
       end
