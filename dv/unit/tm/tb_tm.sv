@@ -655,6 +655,75 @@ module tb_tm;
     if (aborting[40] || answered[40]) fail("rejected reset left the tag aborting or answered");
   endtask
 
+  // Each request takes the next number after the current one that no timed-out
+  // request holds. Some requests time out and hold their number, and some late
+  // answers free one in the cycle right before the next doorbell, most often
+  // the number that comes next.
+  task automatic test_seq_wrap();
+    bit held[32];
+    int current = 31;
+    int at;
+    int done_at;
+    int expect_seq;
+    int late_seq;
+    int late_expected = 0;
+    int held_count = 0;
+    int candidates[$];
+    glb_cfg.tick_cycles = 16'd16;
+    glb_cfg.tm_timeout  = 15'd1;
+    for (int n = 0; n < 80; n++) begin
+      late_seq = -1;
+      candidates.delete();
+      foreach (held[k]) if (held[k]) candidates.push_back(k);
+      if (held[(current+1)%32] && $urandom_range(1) == 0) begin
+        late_seq = (current + 1) % 32;
+      end else if (candidates.size() != 0 && $urandom_range(9) == 0) begin
+        late_seq = candidates[$urandom_range(candidates.size()-1)];
+      end
+      if (late_seq >= 0) begin
+        held[late_seq] = 1'b0;
+        held_count--;
+        late_expected++;
+      end
+
+      expect_seq = (current + 1) % 32;
+      while (held[expect_seq]) expect_seq = (expect_seq + 1) % 32;
+
+      @(negedge clk);
+      if (late_seq >= 0) begin
+        tm_resp_valid = 1'b1;
+        tm_resp = '{
+            slot: slot_t'(3),
+            seq: tm_seq_t'(late_seq),
+            rejected: 1'b0,
+            service_resp: TmFunctionComplete
+        };
+        @(negedge clk);
+        tm_resp_valid = 1'b0;
+      end
+      if (status[3].busy) fail("slot 3 busy at its doorbell");
+      slot_req[3] = '{func: TmLuReset, lun: lun_t'(9), sq_id: '0, cmd_id: '0};
+      doorbell[3] = 1'b1;
+      at = cycle;
+      @(negedge clk);
+      doorbell[3] = 1'b0;
+      expect_req(3, TmLuReset, 9, 0, expect_seq, at, WalkBound);
+      current = expect_seq;
+
+      if (held_count < 12 && $urandom_range(99) < 40) begin
+        expect_cpl(3, TmLuReset, 0, 0, 8'h85, 200, done_at);
+        held[current] = 1'b1;
+        held_count++;
+      end else begin
+        respond(3, current, 1'b0, TmFunctionComplete);
+        expect_cpl(3, TmLuReset, 0, 0, 8'h00, 100, done_at);
+      end
+    end
+    wait_cycles(3);
+    if (late_count != late_expected)
+      fail($sformatf("late answers %0d, expected %0d", late_count, late_expected));
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -673,6 +742,7 @@ module tb_tm;
       "tm_unit_slot_timeout": test_slot_timeout();
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
+      "tm_unit_seq_wrap": test_seq_wrap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
