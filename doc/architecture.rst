@@ -264,6 +264,9 @@ else the lowest free number. Both searches are prefix ORs over the 32 bits of
 the free set, with no rotate and no adder, and the choice is registered. It is
 one cycle old at a doorbell, which is safe because a number is only taken by
 the slot's own timeout and the slot is busy for at least two cycles after it.
+A number freed by a late answer in the cycle before a doorbell is missed by
+the search, so it is compared with the search result and taken when it comes
+first after the current number.
 
 Walk
 ~~~~
@@ -365,9 +368,33 @@ What was run
 The unit testbench in ``dv/unit/tm`` drives the unit alone at 256 tags with
 directed cases: a Logical Unit Reset over a full table, seven slots joining
 one walk, Abort Task races, a failed abort after a dropped RTT, request
-timeouts with late answers, the full ladder to the fatal state, and unknown
-functions and Rejects. The top-level task management tests are listed in the
-test plan.
+timeouts with late answers, the full ladder to the fatal state, unknown
+functions and Rejects, and 80 requests on one slot whose sequence numbers are
+checked against the rule across wraps, timeouts and late answers. The
+top-level task management tests are listed in the test plan.
+
+Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
+slow corner gives 112,000 cells. Every path between registers meets the clock,
+with 96 ps to spare at worst. These input paths still fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+   * - ``dma_busy_i``
+     - retire picker candidate registers
+     - 8
+     - -105 ps
+   * - ``alloc_i`` (tag)
+     - ``error_q`` of one tag
+     - 6
+     - -0.1 ps
+
+The retire path runs from the late busy inputs through the ready AND, the
+16-way search of a group and the cancel of a candidate equal to the pick.
 
 Write latency budget
 --------------------
