@@ -212,7 +212,7 @@ class tb_device;
     cmd.times_sent++;
     commands_seen++;
     tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
-    expected_flags = cmd.desc.direction == DirRead ? 8'h01 : cmd.desc.direction == DirWrite ? 8'h02 : 8'h00;
+    expected_flags = cmd.desc.direction == DirWrite ? 8'h02 : 8'h01;
     expected_data = cmd.desc.direction == DirWrite ? cmd.desc.expected_length : 0;
     tb_log::check(upiu.segment_length() == expected_data && upiu.data_bytes() == expected_data,
                   $sformatf("device: Query Request carries %0d bytes, expected %0d: %s", upiu.data_bytes(), expected_data, upiu.describe()));
@@ -246,8 +246,9 @@ class tb_device;
     task_state.answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, upiu.tag());
     task_state.answer.bytes[4] = cmd.desc.query_function;
     task_state.answer.bytes[16] = 8'(cmd.serial);
-    if (cmd.desc.direction == DirRead) begin
-      for (int i = 0; i < int'(cmd.desc.expected_length); i++) payload.push_back(8'(cmd.serial + i * 13));
+    // A Query read returns its data in the Query Response.
+    if (cmd.desc.direction != DirWrite) begin
+      for (int i = 0; i < 24; i++) payload.push_back(8'(cmd.serial + i * 13));
       task_state.answer.set_data(payload);
     end
     cmd.expected_transfer = cmd.desc.direction == DirWrite ? cmd.desc.expected_length : 0;
@@ -641,8 +642,8 @@ class tb_device;
       end
       return;
     end
-    if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject || upiu.kind() == TypeNopIn)
-        && live.exists(tag) && live[tag].answer == upiu) begin
+    if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject || upiu.kind() == TypeNopIn || upiu.kind() == TypeQueryResponse)
+        && live.exists(tag) && (live[tag].answer == upiu || live[tag].cmd.answer == upiu)) begin
       answered[tag] = live[tag];
       live.delete(tag);
     end
