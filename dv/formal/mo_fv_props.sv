@@ -234,8 +234,26 @@ module mo_fv_props
   end
 
   // NO TAG ALLOCATED WHILE LIVE
+  // A tag is live from its allocation to its free.
+  logic [NumTags-1:0] alloc_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_live_q <= '0;
+    end else begin
+      if (free_valid_i) begin
+        alloc_live_q[free_idx] <= 1'b0;
+      end
+      if (alloc_fire_i) begin
+        alloc_live_q[alloc_idx] <= 1'b1;
+      end
+    end
+  end
+
   alloc_not_live_a :
   assert property (alloc_fire_i |-> !live_i[alloc_idx]);
+  live_follows_a :
+  assert property (live_i == alloc_live_q);
   retire_live_a :
   assert property (retire_valid_i |-> live_i[retire_idx]);
   free_taken_a :
