@@ -49,13 +49,13 @@ along with the property.
      - ``tag_live``
      - ``mo_tag``
      - k-induction, depth 2, bitwuzla
-     - 6 s
+     - 4 s
    * - The live flag of a tag in recovery is set from its allocation to its
        free
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - 50 s
+     - 83 s
    * - A tag gets one retire record per allocation, taken while it is live
        with its DMA busy bit clear, naming its own SQ and command identifier,
        and the busy bit stays clear until the free
@@ -74,19 +74,19 @@ along with the property.
      - ``seg_fetch``
      - ``mo_rtt``
      - k-induction, depth 3, yices
-     - 79 s
+     - 200 s
    * - The Data Out buffer offers each segment record at most once, and only
        one that was cut
      - ``seg_offer``
      - ``mo_rtt_buf``
      - k-induction, depth 3, bitwuzla
-     - 27 s
+     - 35 s
    * - A Data Out byte is pushed toward the link once for every segment taken
        that holds it, and each packet carries exactly its declared length
      - ``tx_bytes``
      - ``mo_tx``
      - k-induction, depth 2, yices
-     - 19 s
+     - 41 s
    * - The link output register passes every pushed beat on once, in order
        and unchanged
      - ``tx_bytes``
@@ -98,7 +98,7 @@ along with the property.
      - ``cpl_once``
      - ``mo_cpl``
      - k-induction, depth 2, bitwuzla
-     - 43 s
+     - 41 s
 
 The four properties of the specification follow from these rows:
 
@@ -159,8 +159,8 @@ Times
 ~~~~~
 
 Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
-machine whose load average was about 15 to 30 during the run. The whole run
-took 9.5 minutes, and the cover jobs took 4 to 34 s each. ``tag_live`` is the
+machine whose load average was about 12 to 15 during the run. The whole run
+took 4 minutes, and the cover jobs took 3 to 22 s each. ``seg_fetch`` is the
 longest job and sets the total.
 
 Assumptions
