@@ -19,14 +19,14 @@ done
 # Each line is the .sby name and its task. The slowest come first so that they
 # start before the short ones when jobs run side by side.
 jobs=(
+  "tm_retire prove"
   "seg_fetch prove"
   "cpl_once prove"
-  "tm_retire prove"
   "tx_bytes prove"
   "seg_offer prove"
   "tag_live prove"
-  "tag_live cover"
   "tm_retire cover"
+  "tag_live cover"
   "seg_fetch cover"
   "seg_offer cover"
   "tx_bytes cover"
