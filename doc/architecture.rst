@@ -67,7 +67,8 @@ Units
      - grant table, Data Out buffer, segment splitting
    * - Task management and recovery
      - ``mo_tm``
-     - per-tag lifecycle flags, walk fields, retire picker
+     - per-tag lifecycle flags, scope bits and walk fields, task management
+       slots, table walk, command timer, escalation ladder, retire picker
 
 Channels between units
 ----------------------
@@ -120,10 +121,11 @@ types are in ``mo_pkg``.
    * - ``cmd_sent``, ``cmd_done``
      - tx, tm
      - event
-     - ``cmd_sent`` on the first accepted beat of the tag's packet.
+     - ``cmd_sent`` in the first cycle the first beat of the tag's packet is
+       offered on the link, whether or not it is accepted.
        ``cmd_done`` when the builder no longer holds an entry for the tag,
        after the last beat or when the command is dropped because the tag is
-       aborting (``dropped`` set, no ``cmd_sent``).
+       aborting or answered (``dropped`` set, no ``cmd_sent``).
    * - ``grant``
      - rx, rtt
      - valid, ready
@@ -199,3 +201,279 @@ already retiring, its DMA busy bit is clear (no write unacknowledged and no
 list read outstanding), it holds no grant, the transmit builder holds no
 command entry for it, and no task management slot has it in scope. The pick
 sets the retiring flag, and the free clears it along with live.
+
+Recovery
+--------
+
+Recovery keeps every per-tag flag in flip-flops, so events from several units
+that name one tag in one cycle merge without a port conflict. Per tag it holds
+live, sent, answered, retiring, command pending, expired and lost traffic, one
+scope bit per slot, the error code, the answer source, and the walk fields
+(LUN byte, SQ number, command identifier, kind) written at allocation. The
+aborting mark is not stored. It is the OR of the scope bits of the slots
+running Abort Task, Logical Unit Reset, Clear Task Set or Target Reset, so a
+result on one slot never clears another slot's abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mo_tm``
+     - per-tag flags and merge of events, slot results applied to the
+       scope, request and entry output registers, error events, device lost
+   * - ``mo_tm_slot``
+     - one slot: request, sequence numbers and the set of timed-out ones,
+       request timeout, result, entry and status
+   * - ``mo_tm_walk``
+     - the shared walk pointer, lap counters and the compare of every
+       walking slot
+   * - ``mo_tm_timer``
+     - tick prescaler, 16-bit start stamp per tag and the sweeper
+   * - ``mo_tm_esc``
+     - expired-tag picker and the ladder on slot 7
+   * - ``mo_tm_retire``
+     - two-stage round-robin picker, used for retire and for escalation
+
+Slots
+~~~~~
+
+Slots 0 to 6 take their doorbells from the register block and slot 7 takes
+them from escalation. A doorbell on a busy slot is dropped here and logged by
+the register block. A slot moves through these states:
+
+- walk, from the cycle after the doorbell until its lap ends;
+- send, while its request waits in the output register for the transmit
+  builder;
+- wait, until the answer with its sequence number or the request timeout;
+- post, until the completion writer takes its entry.
+
+An unknown function, a doorbell while fatal and an Abort Task or Query Task
+that found nothing go straight to post. The result is applied to the tags in
+the first post cycle: the scope is released, success of an aborting function
+answers every scoped open tag with ``AnsAborted``, and failure, Reject or
+timeout marks the scoped tags with lost traffic expired and restarts the
+timer of the others.
+
+The requests and the entries of all slots pass through one output register
+each, loaded from the lowest-numbered waiting slot. ``cmd_hold_o`` is the OR of
+the doorbells and of every slot in walk or send.
+
+The next sequence number is the first one after the current number that no
+timed-out request holds. The set is rotated and its lowest free bit is
+isolated with x AND -x, so there is no 32-step priority chain.
+
+Walk
+~~~~
+
+One pointer steps one tag per cycle while any slot still has tags to read in
+its lap. The walk runs in three stages:
+
+1. The pointer selects the tag's live and answered flags and its walk fields
+   into registers.
+2. Every walking slot compares them against its criteria.
+3. The hits are written to the scope bits of a tag that is still live and
+   unanswered in that cycle.
+
+The sent flag is read only in stage 3, including a ``cmd_sent`` event of the
+same cycle, so a command offered while its tag is in the pipeline is still
+scoped. A slot that joins mid-pass starts at the current pointer and counts
+NumTags reads, then two more cycles for the pipeline to drain. The lap ends 259
+cycles after the doorbell at 256 tags, whatever the number of walking slots.
+
+The Abort Task and Query Task target is kept by the slot at write-back
+together with its LUN byte, which the request carries. Escalation adds one
+more criterion to slot 7, its own tag, which is scoped whether sent or not.
+
+Command timer
+~~~~~~~~~~~~~
+
+A prescaler gives a tick every TICK cycles and a 16-bit tick count. Each tag
+stores the count at allocation and at a restart, and is armed until it is
+answered or reported. The sweeper reads one stamp per cycle, subtracts it from
+the count in the next cycle, and reports the tag in the cycle after if more
+than CMD_TIMEOUT ticks have passed. A stamp written while the old value is
+still in the sweeper cancels that read, so a restarted or reallocated tag is
+never reported on its old stamp. The report sets the expired flag, records
+0x44 if the tag has no error yet, and goes to the error log. A lap takes
+NumTags cycles, so at the smallest TICK the sweep and its pipeline add at most
+three cycles past CMD_TIMEOUT + 2 ticks.
+
+Escalation
+~~~~~~~~~~
+
+The escalation picker is a second instance of the retire picker over the
+expired, live and unanswered tags. It takes a tag only while slot 7 and the
+ladder are idle and the engine is not fatal. The ladder starts at Abort Task
+for a SCSI command and at Target Reset for a Query or NOP OUT. After each
+result it reads the tag's slot 7 scope bit and answered flag in the result
+cycle, before the scope is released, and steps up only after a failure,
+Reject or timeout with the tag still in scope and unanswered.
+
+A failed Target Reset with the tag still open declares the device lost, and
+so does a step that finds every sequence number of slot 7 held by a timed-out
+request. This step posts no entry and ends the ladder. The verdict is applied
+in the next cycle: every open tag is answered with ``AnsDeviceLost``, every
+slot in walk, send or wait ends with outcome 5 and posts its entry, and 0x43
+is logged. A slot in send keeps its request offered until it is taken, so the
+handshake holds, and ends then.
+
+Error events
+~~~~~~~~~~~~
+
+Recovery sends these events to the register block as source 6:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Tag field
+     - Raised by
+   * - 0x42
+     - slot number, tag valid 0
+     - request timeout of a slot
+   * - 0x43
+     - 0, tag valid 0
+     - device-lost verdict
+   * - 0x44
+     - the tag, tag valid 1
+     - command timeout
+
+A command timeout goes out in its own cycle. Request timeouts and the
+device-lost verdict wait in pending bits behind it, because the sweeper
+reports at most one tag per cycle.
+
+What was run
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/tm`` drives the unit alone at 256 tags with
+directed cases: a Logical Unit Reset over a full table, seven slots joining
+one walk, Abort Task races, a failed abort after a dropped RTT, request
+timeouts with late answers, the full ladder to the fatal state, and unknown
+functions and Rejects. The top-level task management tests are listed in the
+test plan.
+
+Write latency budget
+--------------------
+
+The first Data Out beat of a grant must leave within the memory latency plus 24
+cycles of the RTT's last beat. We count the engine's own part in two pieces:
+from the RTT's last beat on the link to the AR handshake of the read that holds
+the grant's first byte, and from that read's first R beat to the first header
+beat of the Data Out UPIU on the link. Each stage below is one register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Unit
+     - Cycles
+   * - Receive checks and grant
+     - receive parser
+     - 3
+   * - Grant loaded into the cursor (an idle engine skips the grant queue)
+     - RTT engine
+     - 1
+   * - Segment opened and read request registered
+     - RTT engine
+     - 1
+   * - Cursor table read
+     - DMA
+     - 1
+   * - Cursor loaded
+     - DMA
+     - 1
+   * - Scatter entry read, when the cursor sits at an entry end
+     - DMA
+     - 2
+   * - Chunk registered
+     - DMA
+     - 1
+   * - AR registered
+     - DMA
+     - 1
+   * - **RTT to AR**
+     -
+     - **11**
+   * - R beat registered
+     - DMA
+     - 1
+   * - Row picked from the landing beat, bypassing the read buffer
+     - DMA
+     - 1
+   * - Packer hold register (one more when the read starts inside a beat)
+     - DMA
+     - 1 or 2
+   * - Packed beat registered
+     - DMA
+     - 1
+   * - Segment offered on its first beat
+     - RTT engine
+     - 1
+   * - Packet pick, first header beat registered on the link
+     - transmit builder
+     - 1
+   * - **R to header**
+     -
+     - **6 or 7**
+   * - **Total, against 24**
+     -
+     - **17 or 18**
+
+The budget leaves 6 cycles of margin. The entry read is always needed for the
+first grant of a tag and whenever the previous grant ended on an entry end, so
+it is counted.
+
+We removed stages rather than shortening them:
+
+- A grant that finds the RTT engine idle and its queue empty loads the cursor
+  directly, and the first read request leaves in the next cycle.
+- A segment is offered to the transmit builder when its first packed beat
+  arrives from the DMA. The header takes four link beats, so the rest of the
+  data is buffered before it is needed, and a stall inside the packet is legal.
+- The read beat that the row pick is waiting for goes straight into the packer
+  instead of through the read buffer.
+- The segment offset and remainder of a grant are kept one segment ahead, so no
+  32-bit add or compare sits between the grant and the read request.
+
+Descriptor, list and completion traffic must not delay a Data Out read:
+
+- Data Out reads win the AR port over descriptor and list reads.
+- Ten of the 16 read IDs belong to Data Out reads, so a full set of descriptor
+  and list reads never blocks one.
+- After the first read of a Data Out request, AR stays idle for three cycles.
+  Read data of different IDs may interleave beat by beat, and the gap lets the
+  first beats of that read return before a later read is due.
+
+Read data can still wait behind older reads that the memory returns first, and
+a segment waits for a packet that the transmit builder has already started.
+Neither wait is part of the budget above.
+
+The top-level tests measure the RTT's last beat to the header's first beat
+against the memory latency seen at the AXI port (151 cycles) plus 24, seed 1
+out of order and seed 2 in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Out of order
+     - In order
+     - Target
+   * - ``perf_write_latency_q1``
+     - 173
+     - 170
+     - 175
+   * - ``perf_write_latency_q32``
+     - 172
+     - 173
+     - 175
+   * - ``perf_write_latency_busy``
+     - 268
+     - 200
+     - 175
+
+The typical RTT takes 169 cycles, 18 of them in the engine. In the busy test
+the longest cases come from the receive stream being held for up to about 100
+cycles before the RTT is decided, while the grant to header part stays within
+166 to 180 cycles.
