@@ -316,8 +316,10 @@ module mo_fv_seg_fetch
       end
       if (u_rtt.cur_valid_q) begin
         cursor_split :
-        assert (u_rtt.cur_rem_q != '0
-                               && u_rtt.cur_more_q == (u_rtt.cur_rem_q > len_t'(u_rtt.max_seg_q)));
+        assert (u_rtt.cur_rem_q != '0 && u_rtt.cur_seg_q >= 17'd64 && u_rtt.cur_seg_q[2:0] == '0
+                && u_rtt.cur_more_q == (u_rtt.cur_rem_q > len_t'(u_rtt.cur_seg_q))
+                && u_rtt.cur_off_next_q == u_rtt.cur_off_q + len_t'(u_rtt.cur_seg_q)
+                && u_rtt.cur_rem_next_q == u_rtt.cur_rem_q - len_t'(u_rtt.cur_seg_q));
       end
       if (cursor_on_watch) begin
         cursor_inside :
