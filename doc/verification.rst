@@ -55,7 +55,7 @@ along with the property.
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - 83 s
+     - 276 s
    * - A tag gets one retire record per allocation, taken while it is live
        with its DMA busy bit clear, naming its own SQ and command identifier,
        and the busy bit stays clear until the free
@@ -64,7 +64,7 @@ along with the property.
      - abc pdr
      - same job
    * - A tag that is answered, drained, holds no grant and no pending command
-       has its retire record offered within 9 cycles
+       and is in no slot's scope has its retire record offered within 9 cycles
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
@@ -116,9 +116,11 @@ The four properties of the specification follow from these rows:
   acknowledged, which is the DMA's own rule and is not proved here.
 - Every tag retires within a stated depth of its device answer: ``tm_retire``.
   The depth is 9 cycles, counted from the first cycle in which the tag is
-  answered, drained, holds no grant and no pending command, to the cycle in
-  which its record is offered to the completion writer. It is tight, since
-  the proof fails at 8. Each other tag can be picked once ahead of it, at two
+  answered, drained, holds no grant and no pending command and is in no task
+  management slot's scope, to the cycle in which its record is offered to the
+  completion writer. A scoped tag waits for its slot's result, so its count
+  starts at the later of its answer and the last result that releases it. The
+  depth is tight, since the proof fails at 8. Each other tag can be picked once ahead of it, at two
   cycles per pick, which gives 2 x NumTags + 1 cycles. The simulation check
   uses that formula at the size under test, but the proof covers 4 tags only,
   where the picker has a single group.
@@ -161,7 +163,9 @@ Times
 Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
 machine whose load average was about 12 to 15 during the run. The whole run
 took 4 minutes, and the cover jobs took 3 to 22 s each. ``seg_fetch`` is the
-longest job and sets the total.
+longest job and sets the total. The ``tm_retire`` jobs were timed on their own
+against the full recovery unit at a load average of about 30, 276 s to prove
+and 157 s to cover.
 
 Assumptions
 ~~~~~~~~~~~
@@ -264,9 +268,9 @@ watched tag. The Data Out check is the per-tag form of the proved property:
 segments of a tag must start at or after the end of the last one sent and end
 within the granted bytes. Command entry writes are matched to tags by SQ
 number and command identifier, and task management entries only take their
-place in the acknowledgement order. The retire depth is counted only while no
-task management slot is busy, because a tag in a slot's scope waits for that
-slot's result. The file also checks the assumptions above on the inputs of
+place in the acknowledgement order. The retire depth is counted only while the
+tag is in no slot's scope, read from the scope bits of recovery. The file also
+checks the assumptions above on the inputs of
 recovery. It is listed in ``dv/tb.f`` after the design, so it runs in every
 top-level test in both simulators.
 
@@ -280,7 +284,8 @@ the first stage choosing one of them, the candidate is cancelled the next
 cycle, the round-robin pointer never moves, and a third ready tag waits
 forever. Today no ready bit of an answered tag falls before its pick, which
 ``busy_after_answer_a`` and ``grant_after_answer_a`` check. A task management
-scope covers only unanswered tags, so it cannot take a ready tag out either.
+scope covers only unanswered tags, so it cannot take a ready tag out either,
+and the retire proof holds with the scope bits of the full recovery unit.
 
 Not proved
 ~~~~~~~~~~

@@ -49,7 +49,8 @@ module mo_fv_props
     input logic                                 tm_cpl_ready_i,
     input tm_cpl_t                              tm_cpl_i,
     input logic                                 grant_lost_valid_i,
-    input tag_t                                 grant_lost_tag_i
+    input tag_t                                 grant_lost_tag_i,
+    input logic            [       NumTags-1:0] scoped_i
 );
 
   localparam int unsigned NumTmSlots = Cfg.NumTmSlots;
@@ -277,15 +278,6 @@ module mo_fv_props
                                       ? ~(8'hff << seg_len_q[2:0]) : 8'hff));
 
   // ONE COMPLETION PER DESCRIPTOR
-  logic slot_busy;
-
-  always_comb begin
-    slot_busy = 1'b0;
-    for (int unsigned s = 0; s < NumTmSlots; s++) begin
-      slot_busy = slot_busy || tm_status_i[s].busy;
-    end
-  end
-
   // The DMA raises no busy bit and the receive parser no grant for an answered tag.
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
     logic                 waiting;
@@ -299,10 +291,9 @@ module mo_fv_props
     assert property (taken_q[t] |-> !dma_busy_i[t]);
 
     // RETIRE WITHIN A DEPTH OF THE ANSWER
-    // A tag in a slot's scope waits for that slot's result, so the count starts only
-    // once no slot is busy.
+    // A tag in a slot's scope waits for that slot's result.
     assign waiting = live_i[t] && answered_i[t] && !dma_busy_i[t] && !grant_held_i[t]
-                  && !pending_q[t] && !taken_q[t] && !slot_busy
+                  && !pending_q[t] && !taken_q[t] && !scoped_i[t]
                   && !(retire_valid_i && retire_idx == tag_idx_t'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -391,5 +382,6 @@ bind mo_ufshc mo_fv_props #(
     .tm_cpl_ready_i    (tm_cpl_ready),
     .tm_cpl_i          (tm_cpl),
     .grant_lost_valid_i(grant_lost_valid),
-    .grant_lost_tag_i  (grant_lost_tag)
+    .grant_lost_tag_i  (grant_lost_tag),
+    .scoped_i          (u_tm.scoped)
 );

@@ -262,8 +262,10 @@ module mo_fv_tm_retire
     end
   end
 
+  // A tag in a slot's scope waits for that slot's result, so the count starts at the
+  // later of the answer and the last result that releases it.
   assign waiting = live[watch_q] && answered[watch_q] && !dma_busy_i[watch_q]
-                && !grant_held_i[watch_q] && !pending_q && !picked_q
+                && !grant_held_i[watch_q] && !pending_q && !picked_q && !u_tm.scoped[watch_q]
                 && !(retire_valid && retire.tag == tag_t'(watch_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,6 +299,17 @@ module mo_fv_tm_retire
 
   // COVERS
   logic free_seen_q;
+  logic scoped_answer_q;  // the watched tag was answered while in a slot's scope
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scoped_answer_q <= 1'b0;
+    end else if (watch_alloc) begin
+      scoped_answer_q <= 1'b0;
+    end else if (answered[watch_q] && u_tm.scoped[watch_q]) begin
+      scoped_answer_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,6 +323,7 @@ module mo_fv_tm_retire
     if (rst_ni) begin
       cover_long_wait : cover (wait_q == WaitWidth'(RetireDepth - 1));
       cover_second_pick : cover (watch_retire && free_seen_q);
+      cover_scoped_retire : cover (watch_retire && scoped_answer_q);
       cover_all_ready :
       cover (waiting && (live & answered) == '1 && dma_busy_i == '0 && grant_held_i == '0);
     end
