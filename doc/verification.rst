@@ -49,13 +49,13 @@ along with the property.
      - ``tag_live``
      - ``mo_tag``
      - k-induction, depth 2, bitwuzla
-     - 4 s
+     - 8 s
    * - The live flag of a tag in recovery is set from its allocation to its
        free
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - 276 s
+     - 767 s
    * - A tag gets one retire record per allocation, taken while it is live
        with its DMA busy bit clear, naming its own SQ and command identifier,
        and the busy bit stays clear until the free
@@ -74,13 +74,13 @@ along with the property.
      - ``seg_fetch``
      - ``mo_rtt``
      - k-induction, depth 3, yices
-     - 200 s
+     - 103 s
    * - The Data Out buffer offers each segment record at most once, and only
        one that was cut
      - ``seg_offer``
      - ``mo_rtt_buf``
      - k-induction, depth 3, bitwuzla
-     - 35 s
+     - 28 s
    * - A Data Out byte is pushed toward the link once for every segment taken
        that holds it, and each packet carries exactly its declared length
      - ``tx_bytes``
@@ -98,7 +98,7 @@ along with the property.
      - ``cpl_once``
      - ``mo_cpl``
      - k-induction, depth 2, bitwuzla
-     - 41 s
+     - 66 s
 
 The four properties of the specification follow from these rows:
 
@@ -161,11 +161,10 @@ Times
 ~~~~~
 
 Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
-machine whose load average was about 12 to 15 during the run. The whole run
-took 4 minutes, and the cover jobs took 3 to 22 s each. ``seg_fetch`` is the
-longest job and sets the total. The ``tm_retire`` jobs were timed on their own
-against the full recovery unit at a load average of about 30, 276 s to prove
-and 157 s to cover.
+machine whose load average was 30 to 40 during the run. The whole run took 13
+minutes, and the cover jobs took 5 to 283 s each. ``tm_retire`` is the longest
+job and sets the total. Its 767 s is close to the default time-out of 900 s,
+so a run on a machine as loaded as this one can fail on time alone.
 
 Assumptions
 ~~~~~~~~~~~
