@@ -49,13 +49,13 @@ along with the property.
      - ``tag_live``
      - ``mo_tag``
      - k-induction, depth 2, bitwuzla
-     - 6 s
+     - 8 s
    * - The live flag of a tag in recovery is set from its allocation to its
        free
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
-     - 50 s
+     - 767 s
    * - A tag gets one retire record per allocation, taken while it is live
        with its DMA busy bit clear, naming its own SQ and command identifier,
        and the busy bit stays clear until the free
@@ -64,7 +64,7 @@ along with the property.
      - abc pdr
      - same job
    * - A tag that is answered, drained, holds no grant and no pending command
-       has its retire record offered within 9 cycles
+       and is in no slot's scope has its retire record offered within 9 cycles
      - ``tm_retire``
      - ``mo_tm``
      - abc pdr
@@ -74,19 +74,19 @@ along with the property.
      - ``seg_fetch``
      - ``mo_rtt``
      - k-induction, depth 3, yices
-     - 79 s
+     - 103 s
    * - The Data Out buffer offers each segment record at most once, and only
        one that was cut
      - ``seg_offer``
      - ``mo_rtt_buf``
      - k-induction, depth 3, bitwuzla
-     - 27 s
+     - 28 s
    * - A Data Out byte is pushed toward the link once for every segment taken
        that holds it, and each packet carries exactly its declared length
      - ``tx_bytes``
      - ``mo_tx``
      - k-induction, depth 2, yices
-     - 19 s
+     - 41 s
    * - The link output register passes every pushed beat on once, in order
        and unchanged
      - ``tx_bytes``
@@ -98,7 +98,7 @@ along with the property.
      - ``cpl_once``
      - ``mo_cpl``
      - k-induction, depth 2, bitwuzla
-     - 43 s
+     - 66 s
 
 The four properties of the specification follow from these rows:
 
@@ -116,9 +116,11 @@ The four properties of the specification follow from these rows:
   acknowledged, which is the DMA's own rule and is not proved here.
 - Every tag retires within a stated depth of its device answer: ``tm_retire``.
   The depth is 9 cycles, counted from the first cycle in which the tag is
-  answered, drained, holds no grant and no pending command, to the cycle in
-  which its record is offered to the completion writer. It is tight, since
-  the proof fails at 8. Each other tag can be picked once ahead of it, at two
+  answered, drained, holds no grant and no pending command and is in no task
+  management slot's scope, to the cycle in which its record is offered to the
+  completion writer. A scoped tag waits for its slot's result, so its count
+  starts at the later of its answer and the last result that releases it. The
+  depth is tight, since the proof fails at 8. Each other tag can be picked once ahead of it, at two
   cycles per pick, which gives 2 x NumTags + 1 cycles. The simulation check
   uses that formula at the size under test, but the proof covers 4 tags only,
   where the picker has a single group.
@@ -159,9 +161,10 @@ Times
 ~~~~~
 
 Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
-machine whose load average was about 15 to 30 during the run. The whole run
-took 9.5 minutes, and the cover jobs took 4 to 34 s each. ``tag_live`` is the
-longest job and sets the total.
+machine whose load average was 30 to 40 during the run. The whole run took 13
+minutes, and the cover jobs took 5 to 283 s each. ``tm_retire`` is the longest
+job and sets the total. Its 767 s is close to the default time-out of 900 s,
+so a run on a machine as loaded as this one can fail on time alone.
 
 Assumptions
 ~~~~~~~~~~~
@@ -264,9 +267,9 @@ watched tag. The Data Out check is the per-tag form of the proved property:
 segments of a tag must start at or after the end of the last one sent and end
 within the granted bytes. Command entry writes are matched to tags by SQ
 number and command identifier, and task management entries only take their
-place in the acknowledgement order. The retire depth is counted only while no
-task management slot is busy, because a tag in a slot's scope waits for that
-slot's result. The file also checks the assumptions above on the inputs of
+place in the acknowledgement order. The retire depth is counted only while the
+tag is in no slot's scope, read from the scope bits of recovery. The file also
+checks the assumptions above on the inputs of
 recovery. It is listed in ``dv/tb.f`` after the design, so it runs in every
 top-level test in both simulators.
 
@@ -280,7 +283,8 @@ the first stage choosing one of them, the candidate is cancelled the next
 cycle, the round-robin pointer never moves, and a third ready tag waits
 forever. Today no ready bit of an answered tag falls before its pick, which
 ``busy_after_answer_a`` and ``grant_after_answer_a`` check. A task management
-scope covers only unanswered tags, so it cannot take a ready tag out either.
+scope covers only unanswered tags, so it cannot take a ready tag out either,
+and the retire proof holds with the scope bits of the full recovery unit.
 
 Not proved
 ~~~~~~~~~~
