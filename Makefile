@@ -152,6 +152,7 @@ coverage-build:
 	@verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module $(TB_TOP) -f $(TB_FILELIST) dv/coverage/mo_cov_points.sv \
 	  --Mdir $(COV_DIR)/tb -j $(JOBS) -o $(TB_TOP) > $(COV_DIR)/tb.build.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/tb.build.log; echo "error: $(TB_TOP) does not build with coverage"; exit 1; }
+	@mkdir -p $(COV_DIR)/unit
 	@for bench in $(UNIT_BENCHES); do \
 	  echo "build: unit bench $$bench with coverage"; \
 	  verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module tb_$$bench -f dv/unit/$$bench/tb_$$bench.f \
