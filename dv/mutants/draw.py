@@ -19,7 +19,7 @@ UNIT_TESTS = {
     "dma": "dma dma_random 1",
     "rtt": "top rtt_back_to_back 1",
     "tm": "top late_traffic 1",
-    "common": "top rw_one_queue 1",
+    "common": "common common 1",
 }
 
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]

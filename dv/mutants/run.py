@@ -2,6 +2,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -105,9 +106,9 @@ def mutant(row, root, work, templates, timeout):
     if passed(log, code):
         return "survived", ""
     # A mutant that does not compile or elaborate is not a kill.
-    _, name, seed = row["test"].split()
-    if f"test {name} seed {seed}" not in text:
-        return "no build", text.strip().splitlines()[-1][:120] if text.strip() else ""
+    compile_error = re.search(r"^[\w./-]+\.(sv|svh|v):\d+: error:.*$", text, re.M)
+    if compile_error:
+        return "no build", compile_error.group(0)[:120]
     if "watchdog" in text:
         return "killed", "watchdog"
     errors = [line for line in text.splitlines() if "ERROR" in line or "FATAL" in line or "Assertion" in line]
