@@ -196,7 +196,8 @@ The engine sends these packets:
 - Command: flags bit 0 for a read, bit 1 for a write, the descriptor's LUN,
   the tag, data segment length 0, word 1 the expected length, bytes 16 to 31
   the CDB.
-- Query Request: flags bit 0 for a Query read and bit 1 for a Query write,
+- Query Request: flags bit 0 for a Query read (direction none, its data
+  returns in the Query Response) and bit 1 for a Query write,
   LUN 0, the tag, the descriptor's Query function in byte 4, word 1 the
   expected length, bytes 16 to 31 the descriptor's opaque bytes. A Query
   write carries its data in the request: the data segment length is the
@@ -967,7 +968,8 @@ Command timeout and escalation
 While CMD_TIMEOUT is nonzero, every live, unanswered command is timed from its
 allocation (or from the restart above). It expires between CMD_TIMEOUT and
 CMD_TIMEOUT + 2 ticks later, records error 0x44 on the tag (the first error
-wins) and logs 0x44 (source 6). The expired mark is cleared when the tag is
+wins) and logs 0x44 (source 6). With the smallest TICK the sweep of 256 tags
+can add up to 8 cycles to that window. The expired mark is cleared when the tag is
 answered or reallocated.
 
 Whenever slot 7 is idle it takes an expired, live, unanswered tag and runs a
@@ -1045,6 +1047,8 @@ Where task management meets other traffic
        results
    * - Task Management Request and a Data Out or Command waiting together
      - the Task Management Request goes first
+   * - INT_CAUSE write of 1 and a new event for the same bit in one cycle
+     - the bit stays set
    * - doorbell and the slot's own result in one cycle
      - the doorbell is ignored and logged, because the slot is still busy
    * - Command already offered on the transmit stream when a walk passes
