@@ -19,6 +19,8 @@ elab: check-filelist
 # A top-level run takes seconds to compile and run in Poppy, so CI runs the first
 # SIM_QUICK_COUNT lines of the test list in four states and the first line again
 # from a random two-state start of the engine, and every unit bench in four states.
+# The tests of LONG_TESTLIST run here only, because Poppy takes them several
+# times faster than Verilator.
 SIM_QUICK_COUNT ?= 4
 SIM_CACHE := $(BUILD)/poppy-cache
 POPPY_FLAGS := --timescale 1ns/1ps --cache $(SIM_CACHE) --error-exit 1
@@ -28,7 +30,8 @@ POPPY_TWO_STATE = --two-state=random:{seed} --two-state-module mo_ufshc
 SIM_SUITES = $(foreach b,$(UNIT_BENCHES),--suite poppy-unit-$(b) dv/unit/$(b)/testlist 0 \
     'poppy sim -f dv/unit/$(b)/tb_$(b).f --top tb_$(b) $(POPPY_FLAGS) --seed {seed} {plusargs}') \
   --suite poppy-top $(TESTLIST) $(SIM_QUICK_COUNT) '$(POPPY_TOP) {plusargs}' \
-  --suite poppy-top-random-start $(TESTLIST) 1 '$(POPPY_TOP) $(POPPY_TWO_STATE) {plusargs}'
+  --suite poppy-top-random-start $(TESTLIST) 1 '$(POPPY_TOP) $(POPPY_TWO_STATE) {plusargs}' \
+  --suite poppy-top-long $(LONG_TESTLIST) 0 '$(POPPY_TOP) {plusargs}'
 
 sim-prepare:
 	@mkdir -p $(SIM_CACHE)
