@@ -42,6 +42,8 @@ UNIT_BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/testlist))))
 
 TEST_TIMEOUT ?= 900
 TESTLIST := dv/tests/testlist
+# Tests too long for the first simulator, run by the second one alone
+LONG_TESTLIST := dv/tests/testlist_long
 KNOWN_ISSUES := dv/tests/known_issues
 ONLY ?=
 RUNNER := $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
@@ -139,10 +141,7 @@ COV_MIN ?= 90
 COV_RUN = dv/coverage/run_one.sh $(abspath $(COV_DIR))/data
 cov_unit_suites = $(foreach b,$(UNIT_BENCHES),--suite cov-unit-$(b) dv/unit/$(b)/testlist 0 \
   '$(COV_RUN) $(COV_DIR)/unit/$(b)/tb_$(b) $(TB_RUN_FLAGS) {plusargs}')
-cov_top_suite = --suite cov-top $(COV_DIR)/testlist 0 '$(COV_RUN) $(COV_DIR)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {plusargs}'
-# The 32 MiB transfer runs the same lines as the shorter transfers for 4 Mi
-# cycles, so it is left out of the coverage run to keep it within CI time.
-COV_SKIP ?= xfer_32mib
+cov_top_suite = --suite cov-top $(TESTLIST) 0 '$(COV_RUN) $(COV_DIR)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {plusargs}'
 
 .PHONY: coverage coverage-build coverage-report
 
@@ -164,7 +163,6 @@ coverage-build:
 # whatever the test result, and the target fails if either step fails.
 coverage: coverage-build
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs
-	@grep -v -E '^($(subst $(eval) ,|,$(strip $(COV_SKIP)))) ' $(TESTLIST) > $(COV_DIR)/testlist
 	@status=0; $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  --logdir $(COV_DIR)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY)) \
 	  $(cov_unit_suites) $(cov_top_suite) || status=1; \
