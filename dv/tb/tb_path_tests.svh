@@ -4,6 +4,8 @@
       "din_cut_short": din_cut_short();
       "query_read_write": query_read_write();
       "xfer_32mib": xfer_32mib();
+      "counter_carry": counter_carry();
+      "answer_too_long": answer_too_long();
       default: found = 1'b0;
     endcase
   endtask
@@ -247,4 +249,59 @@
                   $sformatf("xfer_32mib: %0d of %0d read bytes landed, %0d wrong", monitor.stream_bytes, Bytes, monitor.stream_mismatches));
     tb_log::check(write_cmd.data_out_bytes == Bytes, $sformatf("xfer_32mib: %0d of %0d write bytes sent", write_cmd.data_out_bytes, Bytes));
     g_perf_monitor = null;
+  endtask
+
+  // COUNTERS PAST TWO CARRIES
+  // 700 late packets and 700 logged errors take each counter past 256 and
+  // 512. Only the first 16 errors fit the log, and they pop oldest first.
+  task counter_carry();
+    localparam int unsigned Events = 700;
+    localparam int unsigned LogDepth = 16;
+    bit [31:0] value;
+
+    directed_setup();
+    for (int unsigned i = 0; i < Events; i++) begin
+      device.push(tb_device::stray(TypeResponse, 8'h00, 8'(200 + i % 50), 0, 0));
+      device.push(tb_upiu::make(8'h15, 8'h00, 8'h00, 8'(i)));
+      if (i % 64 == 63) wait_delivered();
+    end
+    wait_delivered();
+    expected_late += Events;
+    expected_log_errors += Events - LogDepth;
+    regs.expect_read(RegErrLost, Events - LogDepth, 32'hFFFF_FFFF, "ERR_LOST");
+    for (int unsigned i = 0; i < LogDepth; i++) expect_log(8'h17, int'(i), 0, 1, "an unknown transaction type");
+    expect_log_empty("the unknown transaction types");
+
+    host.submit(host.test_unit_ready(0, 8'h00, 16));
+    finish(100000);
+  endtask
+
+  // ANSWER WITH AN OVERSIZED DATA SEGMENT
+  // A Response declaring 64 KiB of data is malformed, so it is dropped and
+  // leaves 0x15 on its command, which the next Response then completes.
+  task answer_too_long();
+    tb_cmd cmd;
+    tb_dev_task cmd_task;
+    tb_upiu packet;
+    bit [7:0] payload[$];
+
+    directed_setup();
+    cmd = host.test_unit_ready(0, 8'h00, 48);
+    cmd.manual = 1'b1;
+    cmd.expected_error = 8'h15;
+    host.submit(cmd);
+    wait_task(cmd, cmd_task);
+
+    packet = tb_upiu::make(TypeResponse, 8'h00, cmd_task.lun, cmd_task.tag);
+    for (int i = 0; i < 65536; i++) payload.push_back(8'(i));
+    packet.set_data(payload);
+    device.push(packet);
+    wait_delivered();
+    expect_log(8'h15, cmd_task.tag, 1, 1, "a Response with a 64 KiB data segment");
+    repeat (200) @(negedge vif.clk);
+    tb_log::check(!cmd.completed, "a malformed Response completed its command");
+
+    device.push(device.make_answer(cmd_task));
+    finish(100000);
+    expect_log_empty("an oversized answer");
   endtask
