@@ -3,7 +3,8 @@ set -u -o pipefail
 
 out_dir=$(realpath -m "${1:-$(dirname "$0")/../../build/formal}")
 parallel=${2:-1}
-limit=${FORMAL_TIMEOUT:-900}
+# The recovery retire proof took 767 s on a machine loaded 4 to 5 times over.
+limit=${FORMAL_TIMEOUT:-1500}
 
 # abc can hang under a long TMPDIR, so the jobs keep their temporary files in /tmp.
 export TMPDIR=/tmp
