@@ -163,8 +163,8 @@ Times
 Times are wall-clock seconds of one ``make formal JOBS=2`` run on a shared
 machine whose load average was 30 to 40 during the run. The whole run took 13
 minutes, and the cover jobs took 5 to 283 s each. ``tm_retire`` is the longest
-job and sets the total. Its 767 s is close to the default time-out of 900 s,
-so a run on a machine as loaded as this one can fail on time alone.
+job and sets the total. The default time-out of 1,500 s per job leaves about
+twice its time on a machine as loaded as this one.
 
 Assumptions
 ~~~~~~~~~~~
