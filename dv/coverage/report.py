@@ -83,6 +83,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--known", help="cover points known to be missed, one 'name # reason' a line")
     parser.add_argument("--out")
     args = parser.parse_args()
 
@@ -142,7 +143,15 @@ def main():
     for file in sorted(missed_branches):
         report.append(f"  {file}: {' '.join(missed_branches[file])}")
 
+    known = {}
+    if args.known and Path(args.known).exists():
+        for raw in Path(args.known).read_text().splitlines():
+            name, _, reason = raw.partition("#")
+            if name.strip() and reason.strip():
+                known[name.strip()] = reason.strip()
+
     failures = []
+    notes = []
     cover_total = 0
     cover_hit = 0
     report.append("")
@@ -155,7 +164,9 @@ def main():
         cover_total += 1
         cover_hit += 1 if count else 0
         report.append(f"  {name:32} {'absent' if count is None else count:>8}  {case}")
-        if not count:
+        if not count and name in known:
+            notes.append(f"known miss: cover point {name} never hit ({known[name]})")
+        elif not count:
             failures.append(f"cover point {name} {'was not built' if count is None else 'never hit'}")
 
     if line_pct < args.min:
@@ -167,6 +178,8 @@ def main():
     print("\n".join(report[: len(lines) + 2]))
     print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, cover points {cover_hit} of {cover_total} hit"
           + (f", full report in {args.out}" if args.out else ""))
+    for note in notes:
+        print(note)
     for failure in failures:
         print(f"error: {failure}")
     sys.exit(1 if failures else 0)
