@@ -220,3 +220,76 @@ Second reading
      - A stored head per queue that advances in order as descriptors
        arrive, reported in completion entries.
      - message model rule 9; every test's SQ head check; ``rw_random``
+
+Task management design
+----------------------
+
+The task management and recovery design (the "Task management and recovery"
+section of ``doc/interface.rst`` and the recovery unit) had its own paper
+review after it was built. The reviewer worked cases through the documents
+and checked each one against the RTL. The walk budget (request offered 261
+cycles after the doorbell with 256 tags, about 290 with all eight slots) and
+the command timer window were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - The escalation ladder keeps a tag number between steps. The
+       escalated command is answered and its tag reused while slot 7 waits,
+       and the next step scopes and aborts the new command.
+     - serious
+     - @R3-1@
+     - @R3-1T@
+   * - R3-2
+     - A dropped command or discarded grant is reported a cycle or two after
+       the aborting mark it was decided on. When the abort fails in that
+       window the tag is never marked as having lost traffic and waits for
+       data that never comes.
+     - serious
+     - @R3-2@
+     - @R3-2T@
+   * - R3-3
+     - A Response held until its response buffer hand-over is taken reaches
+       recovery after a Task Management Response that followed it on the
+       link, so the abort result wins and the command completes with 0x81.
+     - serious
+     - Not fixed. The fix is to hold a Task Management Response event until
+       no answer is held in the receive router. Listed in the known issues.
+     - none yet
+   * - R3-4
+     - An Abort Task target answered while the walk pipeline holds it is
+       still counted as found, so the request is sent and the entry shows
+       the device's answer instead of 0x84.
+     - moderate
+     - @R3-4@
+     - @R3-4T@
+   * - R3-5
+     - A Data Out segment already on the link delays the request's first
+       beat well past 300 cycles (about 1,028 at DOUT_SEG 8192).
+     - moderate
+     - The specification states the bound at the ports as the later of 300
+       cycles and the end of a packet already started.
+     - ``tm_lu_reset_other_lun`` (reads only); a write-streaming variant is
+       not written
+   * - R3-6
+     - Sequence numbers held by timed-out requests are freed only by a late
+       answer or a reset, so after 32 such requests slot 7 declares the
+       device lost at once.
+     - moderate
+     - @R3-6@
+     - @R3-6T@
+   * - R3-7
+     - A 16-bit start stamp can alias when CMD_TIMEOUT is raised from 0
+       after a command has been live for 65,536 ticks, which delays its
+       expiry by up to CMD_TIMEOUT ticks.
+     - minor
+     - Not fixed. Software should set CMD_TIMEOUT before enabling the
+       engine. Listed in the known issues.
+     - none

@@ -909,7 +909,9 @@ it with the criteria of every walking slot:
 
 A command counts as sent from the cycle its first beat is offered on the
 transmit stream. A walk over 256 tags ends within 300 cycles of the
-doorbell, however many slots walk at once. Then the request is sent as a Task
+doorbell, however many slots walk at once. At the ports the request's first
+beat leaves by the later of 300 cycles after the doorbell and one cycle after
+the end of a packet already started on the transmit stream. Then the request is sent as a Task
 Management Request UPIU: header byte 2 and byte 16 the LUN byte (the target's
 own for Abort Task and Query Task, 0 for Target Reset), byte 3 the slot
 number in bits 2:0 and the slot's sequence number in bits 7:3, byte 4 the
