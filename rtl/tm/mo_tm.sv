@@ -429,7 +429,7 @@ module mo_tm
         .own_valid_i   (esc_own_valid),
         .own_tag_i     (esc_own_tag),
         .lap_done_i    (lap_done[s]),
-        .found_i       (wb_found[s]),
+        .found_i       (wb_found[s] && wb_open),
         .found_tag_i   (wb_tag),
         .found_lun_i   (wb_lun),
         .req_valid_o   (req_valid[s]),
@@ -479,6 +479,15 @@ module mo_tm
       .wb_any_o  (wb_any),
       .wb_sent_o (wb_sent)
   );
+
+  // A target answered while it was in the walk pipeline is not found, the
+  // same test that keeps it out of the scope.
+  logic     wb_open;
+  tag_idx_t wb_idx;
+
+  assign wb_idx = tag_idx_t'(wb_tag);
+  assign wb_open = live_q[wb_idx] && !answered_q[wb_idx]
+      && !(answer_valid_i && answer_i.tag == wb_tag);
 
   // REQUEST AND ENTRY OUTPUTS
   // Each output is a register loaded from the lowest-numbered waiting slot. The
