@@ -724,6 +724,38 @@ module tb_tm;
       fail($sformatf("late answers %0d, expected %0d", late_count, late_expected));
   endtask
 
+  // A Response that reaches a tag while the walk passes it decides the Abort
+  // Task: either the target is not found and nothing is sent, or it is scoped
+  // and can't retire before the slot's result.
+  task automatic test_abort_answered_in_walk();
+    int at;
+    int done_at;
+    int tag;
+    int seq;
+    for (int offset = -4; offset <= 6; offset++) begin
+      tag = 60 + 8 * (offset + 4);
+      alloc_tag(tag, 1, 16'h5000 + tag, 2, DescScsi);
+      send_cmd(tag);
+      ring(1, TmAbortTask, 0, 1, 16'h5000 + tag, at);
+      while (cycle < at + tag + offset) @(negedge clk);
+      answer_tag(tag);
+      while (req_q.size() == 0 && cpl_q.size() == 0 && cycle < at + WalkBound + 20) @(negedge clk);
+      if (req_q.size() != 0) begin
+        seq = int'(req_q[0].req.task_tag[7:3]);
+        expect_req(1, TmAbortTask, 2, tag, seq, at, WalkBound);
+        wait_cycles(20);
+        if (retired.exists(tag))
+          fail($sformatf("sent abort target %0d retired before the result", tag));
+        respond(1, seq, 1'b0, TmFunctionComplete);
+        expect_cpl(1, TmAbortTask, 1, 16'h5000 + tag, 8'h00, 100, done_at);
+      end else begin
+        expect_cpl(1, TmAbortTask, 1, 16'h5000 + tag, 8'h84, WalkBound + 100, done_at);
+      end
+      expect_retired(tag, AnsDevice, 100);
+      wait_cycles(10);
+    end
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -743,6 +775,7 @@ module tb_tm;
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
+      "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
