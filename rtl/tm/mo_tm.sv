@@ -393,6 +393,15 @@ module mo_tm
   assign rtt_block_o = aborting | lost_q;
   assign cmd_drop_o = aborting | answered_q;
 
+  // A target answered while it was in the walk pipeline is not found, the
+  // same test that keeps it out of the scope.
+  logic     wb_open;
+  tag_idx_t wb_idx;
+
+  assign wb_idx = tag_idx_t'(wb_tag);
+  assign wb_open = live_q[wb_idx] && !answered_q[wb_idx]
+      && !(answer_valid_i && answer_i.tag == wb_tag);
+
   // SLOTS
   // Register writes drive the software slots and escalation drives the last one.
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
@@ -479,15 +488,6 @@ module mo_tm
       .wb_any_o  (wb_any),
       .wb_sent_o (wb_sent)
   );
-
-  // A target answered while it was in the walk pipeline is not found, the
-  // same test that keeps it out of the scope.
-  logic     wb_open;
-  tag_idx_t wb_idx;
-
-  assign wb_idx = tag_idx_t'(wb_tag);
-  assign wb_open = live_q[wb_idx] && !answered_q[wb_idx]
-      && !(answer_valid_i && answer_i.tag == wb_tag);
 
   // REQUEST AND ENTRY OUTPUTS
   // Each output is a register loaded from the lowest-numbered waiting slot. The
