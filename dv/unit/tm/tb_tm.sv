@@ -732,14 +732,17 @@ module tb_tm;
     int done_at;
     int tag;
     int seq;
-    for (int offset = -4; offset <= 6; offset++) begin
-      tag = 60 + 8 * (offset + 4);
+    for (int offset = -4; offset <= 12; offset++) begin
+      tag = 40 + 8 * (offset + 4);
       alloc_tag(tag, 1, 16'h5000 + tag, 2, DescScsi);
       send_cmd(tag);
       ring(1, TmAbortTask, 0, 1, 16'h5000 + tag, at);
       while (cycle < at + tag + offset) @(negedge clk);
       answer_tag(tag);
       while (req_q.size() == 0 && cpl_q.size() == 0 && cycle < at + WalkBound + 20) @(negedge clk);
+      if (offset <= -3 && req_q.size() != 0)
+        fail($sformatf("abort target %0d sent after its answer", tag));
+      if (offset >= 8 && req_q.size() == 0) fail($sformatf("abort target %0d not sent", tag));
       if (req_q.size() != 0) begin
         seq = int'(req_q[0].req.task_tag[7:3]);
         expect_req(1, TmAbortTask, 2, tag, seq, at, WalkBound);
