@@ -217,6 +217,7 @@ module mo_tm
     logic                          expire_hit;
     logic                          grant_lost_hit;
     logic                          lost_event;
+    logic                          lost_late;
     logic                          wb_hit;
     slot_mask_t                    scope_set;
     logic                          tm_answer;
@@ -256,9 +257,14 @@ module mo_tm
       end
     end
 
-    // Traffic lost while aborting
-    assign lost_event = (aborting[t] && ((done_hit && cmd_done_dropped_i) || grant_lost_hit))
-        || (rtt_aborting_valid && tag_err_i[TagErrSrcRx].tag == TagWidth'(t));
+    // Lost traffic
+    // The transmit builder and the RTT engine drop only for an aborting or
+    // answered tag, but they decide on a flag one or more cycles old. Any drop
+    // for an open tag is therefore lost traffic, and one that arrives after the
+    // scope was released expires the tag at once.
+    assign lost_event = open && ((done_hit && cmd_done_dropped_i) || grant_lost_hit
+        || (rtt_aborting_valid && tag_err_i[TagErrSrcRx].tag == TagWidth'(t)));
+    assign lost_late = lost_event && !aborting[t];
 
     // Walk write-back, gated by the tag's flags in this cycle, so a tag
     // answered after its read is never scoped
@@ -344,7 +350,7 @@ module mo_tm
 
         if (answered_q[t] || answer_hit || tm_answer || lose_q) begin
           expired_q[t] <= 1'b0;
-        end else if (live_q[t] && (expire_hit || (tm_fail && lost_now))) begin
+        end else if (live_q[t] && (expire_hit || (tm_fail && lost_now) || lost_late)) begin
           expired_q[t] <= 1'b1;
         end
 
