@@ -759,6 +759,24 @@ module tb_tm;
     end
   endtask
 
+  // A command dropped just after a failed Abort Task released its scope has
+  // still lost traffic, so the tag expires at once and escalation takes it.
+  task automatic test_drop_after_failed_abort();
+    int at;
+    int done_at;
+    alloc_tag(12, 2, 16'h0c0c, 4, DescScsi);
+    ring(0, TmAbortTask, 0, 2, 16'h0c0c, at);
+    expect_req(0, TmAbortTask, 4, 12, 0, at, WalkBound);
+    if (!cmd_drop[12]) fail("unsent abort target not dropped");
+    respond(0, 0, 1'b0, TmFunctionFailed);
+    drop_cmd(12);
+    expect_cpl(0, TmAbortTask, 2, 16'h0c0c, TmFunctionFailed, 100, done_at);
+    expect_req(EscSlot, TmAbortTask, 4, 12, 0, done_at, 400);
+    respond(EscSlot, 0, 1'b0, TmFunctionComplete);
+    expect_cpl(EscSlot, TmAbortTask, 2, 16'h0c0c, 8'h00, 100, done_at);
+    expect_retired(12, AnsAborted, 100);
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -778,6 +796,7 @@ module tb_tm;
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
+      "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
