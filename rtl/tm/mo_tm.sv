@@ -436,6 +436,7 @@ module mo_tm
         .none_free_o   (slot_none_free[s]),
         .fatal_i       (fatal_q),
         .lose_i        (lose_q),
+        .clear_held_i  (!glb_cfg_i.enable),
         .tick_i        (tick),
         .tm_timeout_i  (glb_cfg_i.tm_timeout),
         .join_o        (walk_join[s]),

@@ -17,6 +17,7 @@ module mo_tm_slot
     output logic                   none_free_o,
     input  logic                   fatal_i,
     input  logic                   lose_i,
+    input  logic                   clear_held_i,  // enable cleared
     input  logic                   tick_i,
     input  logic            [14:0] tm_timeout_i,
 
@@ -289,6 +290,9 @@ module mo_tm_slot
       end
       if (decide && decide_outcome == TmOutTimedOut) begin
         timed_out_q[seq_q] <= 1'b1;
+      end
+      if (clear_held_i && state_q == SlotIdle) begin
+        timed_out_q <= '0;
       end
     end
   end
