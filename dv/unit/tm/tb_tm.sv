@@ -777,6 +777,31 @@ module tb_tm;
     expect_retired(12, AnsAborted, 100);
   endtask
 
+  // Once every number is held the slot stays busy, and clearing enable frees
+  // them all.
+  task automatic test_held_cleared();
+    int at;
+    int done_at;
+    glb_cfg.tick_cycles = 16'd16;
+    glb_cfg.tm_timeout  = 15'd1;
+    for (int n = 0; n < 32; n++) begin
+      ring(2, TmLuReset, 3, 0, 0, at);
+      expect_req(2, TmLuReset, 3, 0, n, at, WalkBound);
+      expect_cpl(2, TmLuReset, 0, 0, 8'h85, 200, done_at);
+    end
+    wait_cycles(4);
+    if (!status[2].busy) fail("slot with every number held is not busy");
+    glb_cfg.enable = 1'b0;
+    wait_cycles(2);
+    glb_cfg.enable = 1'b1;
+    wait_cycles(2);
+    if (status[2].busy) fail("slot still busy after enable was cleared");
+    ring(2, TmLuReset, 3, 0, 0, at);
+    expect_req(2, TmLuReset, 3, 0, 0, at, WalkBound);
+    respond(2, 0, 1'b0, TmFunctionComplete);
+    expect_cpl(2, TmLuReset, 0, 0, 8'h00, 100, done_at);
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -796,6 +821,7 @@ module tb_tm;
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
+      "tm_unit_held_cleared": test_held_cleared();
       "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
       default: $fatal(1, "unknown test %s", test_name);
