@@ -630,6 +630,7 @@ module mo_tm
       .slot_outcome_i  (outcome[EscSlot]),
       .slot_service_i  (tm_status_o[EscSlot].service_resp),
       .own_pending_i   (own_pending),
+      .own_open_i      (live_q[own_idx] && !answered_q[own_idx]),
       .doorbell_o      (esc_doorbell),
       .req_o           (esc_req),
       .own_valid_o     (esc_own_valid),

@@ -23,6 +23,7 @@ module mo_tm_esc
     input  tm_outcome_e        slot_outcome_i,
     input  logic         [7:0] slot_service_i,
     input  logic               own_pending_i,     // own tag still in scope and unanswered
+    input  logic               own_open_i,        // own tag live and unanswered
     output logic               doorbell_o,
     output tm_slot_req_t       req_o,
     output logic               own_valid_o,
@@ -95,7 +96,14 @@ module mo_tm_esc
   logic      ring;
   logic      non_success;
 
-  assign ring = state_q == EscRing && slot_idle_i && !slot_none_free_i;
+  // The escalated tag can be answered and freed, and its number given to
+  // another command, while the ladder waits for the slot. A sticky mark ends
+  // the ladder then, so a later step never scopes the new command.
+  logic      ended_q;
+  logic      own_ended;
+
+  assign own_ended = ended_q || !own_open_i;
+  assign ring = state_q == EscRing && slot_idle_i && !slot_none_free_i && !own_ended;
   assign non_success = slot_outcome_i == TmOutRejected || slot_outcome_i == TmOutTimedOut
       || (slot_outcome_i == TmOutDevice && !tm_success(
       slot_service_i
@@ -127,7 +135,9 @@ module mo_tm_esc
         EscRing: begin
           // With every sequence number held by a timed-out request the ladder
           // can't go on, so the device is declared lost.
-          if (ring) begin
+          if (own_ended) begin
+            state_q <= EscIdle;
+          end else if (ring) begin
             state_q <= EscRun;
           end else if (slot_idle_i && slot_none_free_i) begin
             state_q <= EscIdle;
@@ -157,6 +167,16 @@ module mo_tm_esc
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_q <= 1'b0;
+    end else if (state_q == EscIdle) begin
+      ended_q <= 1'b0;
+    end else if (!own_open_i) begin
+      ended_q <= 1'b1;
+    end
+  end
+
   // SLOT REQUEST
   logic [7:0] func;
 
@@ -170,7 +190,7 @@ module mo_tm_esc
 
   assign doorbell_o = ring;
   assign req_o = '{func: func, lun: lun_q, sq_id: sq_id_q, cmd_id: cmd_id_q};
-  assign own_valid_o = state_q != EscIdle;
+  assign own_valid_o = state_q != EscIdle && !own_ended;
   assign own_tag_o = tag_q;
   assign busy_o = state_q != EscIdle;
   assign lost_o = lost_q;
