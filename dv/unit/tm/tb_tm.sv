@@ -802,6 +802,33 @@ module tb_tm;
     expect_cpl(2, TmLuReset, 0, 0, 8'h00, 100, done_at);
   endtask
 
+  // The escalated tag is answered, retired and given to another command while
+  // slot 7 still holds its failed Abort Task entry. The ladder must end there.
+  task automatic test_esc_tag_reused();
+    int at;
+    int done_at;
+    glb_cfg.cmd_timeout = 15'd2;
+    alloc_tag(20, 5, 16'h2020, 3, DescScsi);
+    at = cycle;
+    send_cmd(20);
+    expect_req(EscSlot, TmAbortTask, 3, 20, 0, at, 4 * 256 + WalkBound);
+    tm_cpl_ready_pct = 0;
+    respond(EscSlot, 0, 1'b0, TmFunctionFailed);
+    wait_cycles(5);
+    answer_tag(20);
+    expect_retired(20, AnsDevice, 100);
+    wait_cycles(10);
+    glb_cfg.cmd_timeout = '0;
+    alloc_tag(20, 6, 16'h3030, 7, DescScsi);
+    send_cmd(20);
+    wait_cycles(20);
+    tm_cpl_ready_pct = 100;
+    expect_cpl(EscSlot, TmAbortTask, 5, 16'h2020, TmFunctionFailed, 100, done_at);
+    wait_cycles(600);
+    if (req_q.size() != 0) fail("the ladder went on after its tag was answered and reused");
+    if (aborting[20] || answered[20]) fail("the reused tag was aborted or answered");
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -821,6 +848,7 @@ module tb_tm;
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
+      "tm_unit_esc_tag_reused": test_esc_tag_reused();
       "tm_unit_held_cleared": test_held_cleared();
       "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
