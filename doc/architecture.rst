@@ -255,6 +255,15 @@ answers every scoped open tag with ``AnsAborted``, and failure, Reject or
 timeout marks the scoped tags with lost traffic expired and restarts the
 timer of the others.
 
+The transmit builder and the RTT engine decide a drop on a copy of the
+aborting flag that is one or more cycles old, so their report can arrive
+after the scope is released. Every dropped command, discarded grant or RTT
+dropped as aborting on an open tag is therefore lost traffic, and one that
+finds the tag outside every aborting scope marks it expired at once.
+
+Clearing CTRL.ENABLE frees every sequence number that a timed-out request
+holds in an idle slot, at the same point that clears FATAL.
+
 The requests and the entries of all slots pass through one output register
 each, loaded from the lowest-numbered waiting slot. ``cmd_hold_o`` is the OR of
 the doorbells and of every slot in walk or send.
@@ -287,7 +296,10 @@ NumTags reads, then two more cycles for the pipeline to drain. The lap ends 259
 cycles after the doorbell at 256 tags, whatever the number of walking slots.
 
 The Abort Task and Query Task target is kept by the slot at write-back
-together with its LUN byte, which the request carries. Escalation adds one
+together with its LUN byte, which the request carries. The slot takes it only
+if the tag is still open in the write-back cycle, the same test as the scope
+write, so a target answered inside the pipeline ends the request with outcome
+2. Escalation adds one
 more criterion to slot 7, its own tag, which is scoped whether sent or not.
 
 Command timer
@@ -328,6 +340,11 @@ for a SCSI command and at Target Reset for a Query or NOP OUT. After each
 result it reads the tag's slot 7 scope bit and answered flag in the result
 cycle, before the scope is released, and steps up only after a failure,
 Reject or timeout with the tag still in scope and unanswered.
+
+While the ladder holds a tag, a sticky mark records that the tag was answered
+or freed. The tag number can then belong to another command, so the ladder
+ends with no further request and its own-tag criterion is dropped from a walk
+in progress.
 
 A failed Target Reset with the tag still open declares the device lost, and
 so does a step that finds every sequence number of slot 7 held by a timed-out
