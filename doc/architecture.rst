@@ -391,8 +391,9 @@ checked against the rule across wraps, timeouts and late answers. The
 top-level task management tests are listed in the test plan.
 
 Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
-slow corner gives 112,000 cells. Every path between registers meets the clock,
-with 96 ps to spare at worst. These input paths still fail:
+slow corner gives 113,000 cells. Every path between registers meets the clock,
+with 127 ps to spare at worst. These input paths still fail, 128 endpoints in
+all:
 
 .. list-table::
    :header-rows: 1
@@ -401,17 +402,24 @@ with 96 ps to spare at worst. These input paths still fail:
      - To
      - Endpoints
      - Worst slack
+   * - ``alloc_i`` (tag)
+     - ``error_q``, ``source_q`` and ``answered_q`` of the tag
+     - 107
+     - -126 ps
+   * - ``tag_err_i``
+     - ``error_q``
+     - 20
+     - -24 ps
    * - ``dma_busy_i``
      - retire picker candidate registers
-     - 8
-     - -105 ps
-   * - ``alloc_i`` (tag)
-     - ``error_q`` of one tag
-     - 6
-     - -0.1 ps
+     - 1
+     - -27 ps
 
-The retire path runs from the late busy inputs through the ready AND, the
-16-way search of a group and the cancel of a candidate equal to the pick.
+The allocation path is the compare of the tag against every tag number, whose
+fanout costs more than its logic. The retire path runs from the late busy
+inputs through the ready AND, the 16-way search of a group and the cancel of
+a candidate equal to the pick. The worst slack moves by tens of picoseconds
+between runs as the rest of the unit changes.
 
 Write latency budget
 --------------------
