@@ -217,6 +217,7 @@ module mo_tm
     logic                          expire_hit;
     logic                          grant_lost_hit;
     logic                          lost_event;
+    logic                          lost_late;
     logic                          wb_hit;
     slot_mask_t                    scope_set;
     logic                          tm_answer;
@@ -256,9 +257,14 @@ module mo_tm
       end
     end
 
-    // Traffic lost while aborting
-    assign lost_event = (aborting[t] && ((done_hit && cmd_done_dropped_i) || grant_lost_hit))
-        || (rtt_aborting_valid && tag_err_i[TagErrSrcRx].tag == TagWidth'(t));
+    // Lost traffic
+    // The transmit builder and the RTT engine drop only for an aborting or
+    // answered tag, but they decide on a flag one or more cycles old. Any drop
+    // for an open tag is therefore lost traffic, and one that arrives after the
+    // scope was released expires the tag at once.
+    assign lost_event = open && ((done_hit && cmd_done_dropped_i) || grant_lost_hit
+        || (rtt_aborting_valid && tag_err_i[TagErrSrcRx].tag == TagWidth'(t)));
+    assign lost_late = lost_event && !aborting[t];
 
     // Walk write-back, gated by the tag's flags in this cycle, so a tag
     // answered after its read is never scoped
@@ -344,7 +350,7 @@ module mo_tm
 
         if (answered_q[t] || answer_hit || tm_answer || lose_q) begin
           expired_q[t] <= 1'b0;
-        end else if (live_q[t] && (expire_hit || (tm_fail && lost_now))) begin
+        end else if (live_q[t] && (expire_hit || (tm_fail && lost_now) || lost_late)) begin
           expired_q[t] <= 1'b1;
         end
 
@@ -393,6 +399,15 @@ module mo_tm
   assign rtt_block_o = aborting | lost_q;
   assign cmd_drop_o = aborting | answered_q;
 
+  // A target answered while it was in the walk pipeline is not found, the
+  // same test that keeps it out of the scope.
+  logic     wb_open;
+  tag_idx_t wb_idx;
+
+  assign wb_idx = tag_idx_t'(wb_tag);
+  assign wb_open = live_q[wb_idx] && !answered_q[wb_idx]
+      && !(answer_valid_i && answer_i.tag == wb_tag);
+
   // SLOTS
   // Register writes drive the software slots and escalation drives the last one.
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
@@ -421,6 +436,7 @@ module mo_tm
         .none_free_o   (slot_none_free[s]),
         .fatal_i       (fatal_q),
         .lose_i        (lose_q),
+        .clear_held_i  (!glb_cfg_i.enable),
         .tick_i        (tick),
         .tm_timeout_i  (glb_cfg_i.tm_timeout),
         .join_o        (walk_join[s]),
@@ -429,7 +445,7 @@ module mo_tm
         .own_valid_i   (esc_own_valid),
         .own_tag_i     (esc_own_tag),
         .lap_done_i    (lap_done[s]),
-        .found_i       (wb_found[s]),
+        .found_i       (wb_found[s] && wb_open),
         .found_tag_i   (wb_tag),
         .found_lun_i   (wb_lun),
         .req_valid_o   (req_valid[s]),
@@ -614,6 +630,7 @@ module mo_tm
       .slot_outcome_i  (outcome[EscSlot]),
       .slot_service_i  (tm_status_o[EscSlot].service_resp),
       .own_pending_i   (own_pending),
+      .own_open_i      (live_q[own_idx] && !answered_q[own_idx]),
       .doorbell_o      (esc_doorbell),
       .req_o           (esc_req),
       .own_valid_o     (esc_own_valid),

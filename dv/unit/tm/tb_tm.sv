@@ -724,6 +724,111 @@ module tb_tm;
       fail($sformatf("late answers %0d, expected %0d", late_count, late_expected));
   endtask
 
+  // A Response that reaches a tag while the walk passes it decides the Abort
+  // Task: either the target is not found and nothing is sent, or it is scoped
+  // and can't retire before the slot's result.
+  task automatic test_abort_answered_in_walk();
+    int at;
+    int done_at;
+    int tag;
+    int seq;
+    for (int offset = -4; offset <= 12; offset++) begin
+      tag = 40 + 8 * (offset + 4);
+      alloc_tag(tag, 1, 16'h5000 + tag, 2, DescScsi);
+      send_cmd(tag);
+      ring(1, TmAbortTask, 0, 1, 16'h5000 + tag, at);
+      while (cycle < at + tag + offset) @(negedge clk);
+      answer_tag(tag);
+      while (req_q.size() == 0 && cpl_q.size() == 0 && cycle < at + WalkBound + 20) @(negedge clk);
+      if (offset <= -3 && req_q.size() != 0)
+        fail($sformatf("abort target %0d sent after its answer", tag));
+      if (offset >= 8 && req_q.size() == 0) fail($sformatf("abort target %0d not sent", tag));
+      if (req_q.size() != 0) begin
+        seq = int'(req_q[0].req.task_tag[7:3]);
+        expect_req(1, TmAbortTask, 2, tag, seq, at, WalkBound);
+        wait_cycles(20);
+        if (retired.exists(tag))
+          fail($sformatf("sent abort target %0d retired before the result", tag));
+        respond(1, seq, 1'b0, TmFunctionComplete);
+        expect_cpl(1, TmAbortTask, 1, 16'h5000 + tag, 8'h00, 100, done_at);
+      end else begin
+        expect_cpl(1, TmAbortTask, 1, 16'h5000 + tag, 8'h84, WalkBound + 100, done_at);
+      end
+      expect_retired(tag, AnsDevice, 100);
+      wait_cycles(10);
+    end
+  endtask
+
+  // A command dropped just after a failed Abort Task released its scope has
+  // still lost traffic, so the tag expires at once and escalation takes it.
+  task automatic test_drop_after_failed_abort();
+    int at;
+    int done_at;
+    alloc_tag(12, 2, 16'h0c0c, 4, DescScsi);
+    ring(0, TmAbortTask, 0, 2, 16'h0c0c, at);
+    expect_req(0, TmAbortTask, 4, 12, 0, at, WalkBound);
+    if (!cmd_drop[12]) fail("unsent abort target not dropped");
+    respond(0, 0, 1'b0, TmFunctionFailed);
+    drop_cmd(12);
+    expect_cpl(0, TmAbortTask, 2, 16'h0c0c, TmFunctionFailed, 100, done_at);
+    expect_req(EscSlot, TmAbortTask, 4, 12, 0, done_at, 400);
+    respond(EscSlot, 0, 1'b0, TmFunctionComplete);
+    expect_cpl(EscSlot, TmAbortTask, 2, 16'h0c0c, 8'h00, 100, done_at);
+    expect_retired(12, AnsAborted, 100);
+  endtask
+
+  // Once every number is held the slot stays busy, and clearing enable frees
+  // them all.
+  task automatic test_held_cleared();
+    int at;
+    int done_at;
+    glb_cfg.tick_cycles = 16'd16;
+    glb_cfg.tm_timeout  = 15'd1;
+    for (int n = 0; n < 32; n++) begin
+      ring(2, TmLuReset, 3, 0, 0, at);
+      expect_req(2, TmLuReset, 3, 0, n, at, WalkBound);
+      expect_cpl(2, TmLuReset, 0, 0, 8'h85, 200, done_at);
+    end
+    wait_cycles(4);
+    if (!status[2].busy) fail("slot with every number held is not busy");
+    glb_cfg.enable = 1'b0;
+    wait_cycles(2);
+    glb_cfg.enable = 1'b1;
+    wait_cycles(2);
+    if (status[2].busy) fail("slot still busy after enable was cleared");
+    ring(2, TmLuReset, 3, 0, 0, at);
+    expect_req(2, TmLuReset, 3, 0, 0, at, WalkBound);
+    respond(2, 0, 1'b0, TmFunctionComplete);
+    expect_cpl(2, TmLuReset, 0, 0, 8'h00, 100, done_at);
+  endtask
+
+  // The escalated tag is answered, retired and given to another command while
+  // slot 7 still holds its failed Abort Task entry. The ladder must end there.
+  task automatic test_esc_tag_reused();
+    int at;
+    int done_at;
+    glb_cfg.cmd_timeout = 15'd2;
+    alloc_tag(20, 5, 16'h2020, 3, DescScsi);
+    at = cycle;
+    send_cmd(20);
+    expect_req(EscSlot, TmAbortTask, 3, 20, 0, at, 4 * 256 + WalkBound);
+    tm_cpl_ready_pct = 0;
+    respond(EscSlot, 0, 1'b0, TmFunctionFailed);
+    wait_cycles(5);
+    answer_tag(20);
+    expect_retired(20, AnsDevice, 100);
+    wait_cycles(10);
+    glb_cfg.cmd_timeout = '0;
+    alloc_tag(20, 6, 16'h3030, 7, DescScsi);
+    send_cmd(20);
+    wait_cycles(20);
+    tm_cpl_ready_pct = 100;
+    expect_cpl(EscSlot, TmAbortTask, 5, 16'h2020, TmFunctionFailed, 100, done_at);
+    wait_cycles(600);
+    if (req_q.size() != 0) fail("the ladder went on after its tag was answered and reused");
+    if (aborting[20] || answered[20]) fail("the reused tag was aborted or answered");
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -743,6 +848,10 @@ module tb_tm;
       "tm_unit_escalation_fatal": test_escalation_fatal();
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
+      "tm_unit_esc_tag_reused": test_esc_tag_reused();
+      "tm_unit_held_cleared": test_held_cleared();
+      "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
+      "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
