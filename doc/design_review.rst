@@ -245,16 +245,16 @@ the command timer window were recomputed and hold.
        escalated command is answered and its tag reused while slot 7 waits,
        and the next step scopes and aborts the new command.
      - serious
-     - @R3-1@
-     - @R3-1T@
+     - The ladder keeps a sticky bit set when its tag is answered or freed, ends with no request when it is set, and the walk's own-tag match is gated by it.
+     - recovery unit bench ``tm_unit_esc_tag_reused``
    * - R3-2
      - A dropped command or discarded grant is reported a cycle or two after
        the aborting mark it was decided on. When the abort fails in that
        window the tag is never marked as having lost traffic and waits for
        data that never comes.
      - serious
-     - @R3-2@
-     - @R3-2T@
+     - A dropped command, discarded grant or dropped RTT of any open tag counts as lost traffic, and a tag whose scope has already gone expires at once.
+     - recovery unit bench ``tm_unit_drop_after_failed_abort``; ``tm_failed_abort_lost_rtt``
    * - R3-3
      - A Response held until its response buffer hand-over is taken reaches
        recovery after a Task Management Response that followed it on the
@@ -268,8 +268,8 @@ the command timer window were recomputed and hold.
        still counted as found, so the request is sent and the entry shows
        the device's answer instead of 0x84.
      - moderate
-     - @R3-4@
-     - @R3-4T@
+     - The slot's found strobe uses the same open and not-answered term as the scope write, so an answered target ends with outcome 2 and nothing is sent.
+     - recovery unit bench ``tm_unit_abort_answered_in_walk``
    * - R3-5
      - A Data Out segment already on the link delays the request's first
        beat well past 300 cycles (about 1,028 at DOUT_SEG 8192).
@@ -283,8 +283,8 @@ the command timer window were recomputed and hold.
        answer or a reset, so after 32 such requests slot 7 declares the
        device lost at once.
      - moderate
-     - @R3-6@
-     - @R3-6T@
+     - Clearing CTRL.ENABLE frees every held sequence number of an idle slot, at the same point that clears FATAL.
+     - recovery unit bench ``tm_unit_held_cleared``
    * - R3-7
      - A 16-bit start stamp can alias when CMD_TIMEOUT is raised from 0
        after a command has been live for 65,536 ticks, which delays its

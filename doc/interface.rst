@@ -941,7 +941,8 @@ in flight is late traffic.
 - A Query Task result never answers its tag.
 - After any other result (failure, Reject, timeout) a scoped tag that lost
   traffic is marked expired at once, and the other scoped tags restart their
-  command timer.
+  command timer. A dropped command or RTT, or a discarded grant, of an open
+  tag whose scope has already been released also marks it expired at once.
 - Each result releases the slot's scope and posts a task management entry to
   the CQ named by TM_CQ, then the slot is idle. A tag is aborting while any
   slot other than a Query Task has it in scope.
@@ -962,7 +963,8 @@ and TM_TIMEOUT + 2 ticks after the hand-over.
 Every request of a slot takes the slot's next sequence number (0 to 31,
 then 0 again) that belongs to no timed-out request still outstanding. The
 answer of a timed-out request, when it comes, is dropped as late traffic and
-frees its number.
+frees its number. Clearing CTRL.ENABLE also frees every held number of a slot
+that is idle.
 
 Command timeout and escalation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
