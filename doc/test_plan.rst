@@ -61,6 +61,38 @@ kind mismatch, Reject of a task management request, a full CQ, doorbell
 races, disable while fetching, AXI errors, malformed packets, late traffic
 and interrupts), and the target measurements as ``perf_*`` tests.
 
+Command path tests added later
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``din_cut_short``
+     - a 32 KiB Data In cut short after 8 bytes while another read streams
+     - error 0x15, no host byte past the 8 received changed, the other
+       read's data, receive ready low for at most one burst's 16 beats
+   * - ``query_read_write``
+     - Query reads with response buffers longer and shorter than the
+       answer, a 200-byte Query write from two odd entries, a NOP OUT
+     - Query Request fields and data segment, response buffers, entries
+   * - ``xfer_32mib``
+     - a 32 MiB read and a 32 MiB write at once, odd entries (run by the
+       second simulator from ``dv/tests/testlist_long``)
+     - data checked as it lands or leaves, entries
+   * - ``answer_too_long``
+     - a Response declaring 64 KiB of data
+     - error 0x15 on its command
+   * - ``counter_carry``
+     - 700 late packets and 700 logged errors
+     - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log
+       entries first
+
+The cover points scored by ``make coverage`` are listed with the tests that
+reach them in ``dv/coverage/points.tsv``.
+
 Protocol model counterexamples
 ------------------------------
 

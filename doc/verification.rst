@@ -296,3 +296,30 @@ Not proved
 - Changes of configuration while traffic runs.
 - The DMA's busy count itself, and any unit not named above.
 - The default configuration, which is checked in simulation only.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench and the unit benches with
+Verilator's line coverage and user cover points, runs the whole test list
+and every unit list, merges the data and scores the RTL alone
+(``dv/coverage/report.py``). The testbench is kept out of the instrumented
+build by ``dv/coverage/coverage.vlt``, and the only exclusion is the
+assertion blocks, with its reason in ``dv/coverage/exclusions.tsv``. The
+target fails below 90% of lines or branches, and when a cover point of
+``dv/coverage/points.tsv`` is never hit unless ``dv/coverage/known_misses``
+names it with a reason. A failing test records no coverage.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults for testing
+the tests. ``dv/mutants/draw.py`` drew their lines once with ``shuf`` from a
+fixed seed across the units, half in control logic, and took each fault from
+the operator list in ``dv/mutants/operators.tsv``. The table was committed
+before any run. A row that has moved keeps its text and has its line number
+followed. ``make mutants`` applies each fault to a copy of the tree, runs its
+test in the simulator and fails on a survivor that is neither killed by a
+later test nor waived in ``dv/mutants/waivers.tsv``, or on a row that could
+not be run. A build error is no kill, and the testbench's cycle watchdog is
+one.

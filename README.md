@@ -128,9 +128,11 @@ k-induction or abc pdr, in 12 jobs.
 | Every tag retires within 9 cycles of the later of its answer and its task management scope release, once drained | proved, unbounded |
 
 Mutants (`make mutants`): 30 one-line faults drawn across the units, 29
-killed and one waived as equivalent (`dv/mutants/waivers.tsv`).
+killed and one waived as equivalent (`dv/mutants/waivers.tsv`), in 289 s.
 
-Coverage (`make coverage`, a partial run of 50 top-level tests without the unit benches, before the last merges): 94.9% of RTL lines and 95.2% of branches, 14 of 16 cover points.
+Coverage (`make coverage`, the whole test list and the unit benches): 96.8% of
+RTL lines and 96.5% of branches, 15 of the 16 cover points of
+`dv/coverage/points.tsv`.
 
 The Murphi models (`make model`) pass in five runs of up to 9.1 million
 states each, and each of their 18 counterexamples fails with its rule
@@ -162,8 +164,11 @@ switched off (`doc/protocol_model.rst`).
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk. No test streams writes during
   a reset.
-- Two cover points are not reached (`dv/coverage/known_misses`): a Query
-  Request (its only test fails) and 16 reads outstanding.
+- One cover point is not reached (`dv/coverage/known_misses`): 16 AXI reads
+  outstanding.
+- `bash .ci/run` takes about 45 minutes on 8 cores, against an aim of 30.
+  Most of it goes to the instrumented coverage build, where one file of
+  testbench classes takes over 10 minutes to compile.
 - A fault in the scatter list under the missing bytes of a cut-short Data In
   is reported only if a later Data In of the tag walks past it.
 - With 8 scatter entries cached per tag, the 1.3 KiB list lookahead holds
