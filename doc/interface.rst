@@ -288,6 +288,26 @@ The data of a Query read comes back in the Query Response's data segment and
 is written to the response buffer. The Query write check uses DOUT_SEG as it is
 when the descriptor arrives.
 
+The data of a Query write is read through its scatter list as if it were one
+Data Out segment at offset 0 of the expected length, and the Query Request is
+sent the way a Data Out UPIU is:
+
+- Its header leaves only once its data can follow it, and Commands and NOP
+  OUTs behind it in the transmit order may leave first.
+- While its data is read and sent it holds one of the 32 grants, so it waits
+  while all 32 are in use. It does not count against GRANT_LIMIT. The order
+  between a Query write and the Data Out of other tags is free.
+- A read error after its header has gone out completes the packet with zero
+  bytes to its declared length and is logged with 0x24 after the read error's
+  own 0x20, as for Data Out. A read error before its header has gone out
+  means the request is never sent. The command then keeps 0x20 as its error
+  code and completes with response 0x83 (not sent), status 0 and residual 0.
+- A Query write that has not started when its tag becomes aborting is dropped
+  like any command not yet sent.
+
+A Query write never takes an RTT: an RTT for it is an RTT on a non-data
+command (0x10).
+
 Scatter list
 ------------
 
@@ -359,7 +379,8 @@ Status, response, flags and residual depend on how the command ended:
      - 0
      - 0x80 (rejected)
      - 0
-   * - Descriptor check failure
+   * - Descriptor check failure, or a Query write whose data read failed
+       before it was sent
      - 0
      - 0x83 (not sent)
      - 0
