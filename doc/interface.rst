@@ -292,8 +292,10 @@ The data of a Query write is read through its scatter list as if it were one
 Data Out segment at offset 0 of the expected length, and the Query Request is
 sent the way a Data Out UPIU is:
 
-- Its header leaves only once its data can follow it, and Commands and NOP
-  OUTs behind it in the transmit order may leave first.
+- As for a Data Out UPIU, its header leaves once the first bytes of its data
+  have been read, without waiting for the rest. Commands and NOP OUTs behind
+  it in the transmit order do not wait for its data to be read, so they can
+  leave before it.
 - While its data is read and sent it holds one of the 32 grants, so it waits
   while all 32 are in use. It does not count against GRANT_LIMIT. The order
   between a Query write and the Data Out of other tags is free.
@@ -797,8 +799,10 @@ for a receive error that names no tag the log's tag field holds header byte 3.
 
 A Data In or RTT dropped by a check does not move the command's expected
 offset. AXI data and scatter list errors are logged by the DMA (source 2),
-descriptor read errors by the fetcher (source 0) and entry write errors by
-the completion writer (source 3, naming the command's tag).
+descriptor read errors by the fetcher (source 0), entry write errors by
+the completion writer (source 3, naming the command's tag) and the 0x24 entry
+of a Data Out or Query write packet padded after a read error by the RTT
+engine (source 4).
 
 The stream is never stalled by an error, and a command with an error still
 completes once it is answered.
