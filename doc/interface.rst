@@ -295,7 +295,9 @@ sent the way a Data Out UPIU is:
 - As for a Data Out UPIU, its header leaves once the first bytes of its data
   have been read, without waiting for the rest. Commands and NOP OUTs behind
   it in the transmit order do not wait for its data to be read, so they can
-  leave before it.
+  leave before it. One Query write at a time waits for its data this way. A
+  second Query write, and everything behind it, waits until the first one's
+  data has been read.
 - While its data is read and sent it holds one of the 32 grants, so it waits
   while all 32 are in use. It does not count against GRANT_LIMIT. The order
   between a Query write and the Data Out of other tags is free.
