@@ -301,15 +301,17 @@ sent the way a Data Out UPIU is:
 - While its data is read and sent it holds one of the 32 grants, so it waits
   while all 32 are in use. It does not count against GRANT_LIMIT. The order
   between a Query write and the Data Out of other tags is free.
-- A read error after its header has gone out completes the packet with zero
-  bytes to its declared length and is logged with 0x24 after the read error's
-  own 0x20, as for Data Out. A read error before its header has gone out
-  means the request is never sent. The command then keeps 0x20 as its error
-  code and completes with response 0x83 (not sent), status 0 and residual 0.
+- A read error is handled as for a Data Out segment (error table, 0x24). An
+  error on the first 16 bytes of its data means the request is never sent.
+  After those, the request is either never sent or completed with zero bytes
+  to its declared length and logged with 0x24 after the read error's own
+  0x20 (which of the two is free). A Query write that is never sent keeps
+  0x20 as its error code and completes with response 0x83 (not sent),
+  status 0 and residual 0.
 - A Query write that has not started when its tag becomes aborting is dropped
   like any command not yet sent.
 
-A Query write never takes an RTT: an RTT for it is an RTT on a non-data
+A Query never takes an RTT or a Data In: either is a UPIU on a non-data
 command (0x10).
 
 Scatter list
@@ -779,11 +781,13 @@ is also logged in ERR_LOG.
      - entry lost, tag freed, no further entries written to that CQ until it
        is disabled, logged
      - 0x23
-   * - read error on Data Out after its header has gone out
-     - packet completed with zero bytes to its declared length, the rest of
-       the grant and the command's later grants discarded, logged after the
-       read error's own 0x20 entry, which stays the command's error code. A
-       segment whose header has not gone out is not sent
+   * - read error on the data of a Data Out segment
+     - the rest of the grant and the command's later grants discarded. An
+       error on the segment's first 16 bytes means the segment is not sent.
+       After those, the segment is either not sent or completed with zero
+       bytes to its declared length and logged after the read error's own
+       0x20 entry, which stays the command's error code (which of the two is
+       free)
      - 0x24
 
 The checks are made in this order, and the first failure decides: header cut
