@@ -297,7 +297,10 @@ sent the way a Data Out UPIU is:
   it in the transmit order do not wait for its data to be read, so they can
   leave before it. One Query write at a time waits for its data this way. A
   second Query write, and everything behind it, waits until the first one's
-  data has been read.
+  data has been read. The transmit order is the order in which commands
+  become ready to send: a command without data once its tag is allocated, a
+  command with data (a Query write included) once its first scatter entries
+  have been read. It can differ from the order of the descriptors.
 - While its data is read and sent it holds one of the 32 grants, so it waits
   while all 32 are in use. It does not count against GRANT_LIMIT. The order
   between a Query write and the Data Out of other tags is free.
