@@ -301,16 +301,18 @@ sent the way a Data Out UPIU is:
   become ready to send: a command without data once its tag is allocated, a
   command with data (a Query write included) once its first scatter entries
   have been read. It can differ from the order of the descriptors.
-- While its data is read and sent it holds one of the 32 grants, so it waits
-  while all 32 are in use. It does not count against GRANT_LIMIT. The order
-  between a Query write and the Data Out of other tags is free.
+- It joins the engine's queue of grants, which holds 32 grants not yet
+  started, and waits while that queue is full. It does not count against
+  GRANT_LIMIT. The order between a Query write and the Data Out of other tags
+  is free.
 - A read error is handled as for a Data Out segment (error table, 0x24). An
   error on the first 16 bytes of its data means the request is never sent.
   After those, the request is either never sent or completed with zero bytes
   to its declared length and logged with 0x24 after the read error's own
   0x20 (which of the two is free). A Query write that is never sent keeps
   0x20 as its error code and completes with response 0x83 (not sent),
-  status 0 and residual 0.
+  status 0 and residual 0. This holds while its tag is aborting too, and an
+  answer that came earlier wins as usual.
 - A Query write that has not started when its tag becomes aborting is dropped
   like any command not yet sent.
 
