@@ -43,136 +43,148 @@ module mo_ufshc
   localparam int unsigned TagIdxWidth = (NumTags > 1) ? $clog2(NumTags) : 1;
 
   // CONFIGURATION AND STATUS
-  glb_cfg_t                         glb_cfg;
-  sq_cfg_t       [   NumQueues-1:0] sq_cfg;
-  cq_cfg_t       [   NumQueues-1:0] cq_cfg;
-  qptr_t         [   NumQueues-1:0] sq_tail;
-  qptr_t         [   NumQueues-1:0] sq_head;
-  logic          [   NumQueues-1:0] sq_halted;
-  qptr_t         [   NumQueues-1:0] cq_head;
-  logic          [   NumQueues-1:0] cq_head_wr;
-  qptr_t         [   NumQueues-1:0] cq_tail;
-  logic                             sqf_idle;
-  logic                             tag_idle;
-  logic                             cpl_idle;
-  logic                             rx_late;
-  logic                             tm_late;
-  logic                             tm_idle;
-  logic                             fatal;
-  logic                             event_irq;
+  glb_cfg_t                           glb_cfg;
+  sq_cfg_t         [   NumQueues-1:0] sq_cfg;
+  cq_cfg_t         [   NumQueues-1:0] cq_cfg;
+  qptr_t           [   NumQueues-1:0] sq_tail;
+  qptr_t           [   NumQueues-1:0] sq_head;
+  logic            [   NumQueues-1:0] sq_halted;
+  qptr_t           [   NumQueues-1:0] cq_head;
+  logic            [   NumQueues-1:0] cq_head_wr;
+  qptr_t           [   NumQueues-1:0] cq_tail;
+  logic                               sqf_idle;
+  logic                               tag_idle;
+  logic                               cpl_idle;
+  logic                               rx_late;
+  logic                               tm_late;
+  logic                               tm_idle;
+  logic                               fatal;
+  logic                               event_irq;
 
   // ERROR EVENTS
-  logic          [   NumErrSrc-1:0] err_valid;
-  err_ev_t       [   NumErrSrc-1:0] err_ev;
-  logic          [NumTagErrSrc-1:0] tag_err_valid;
-  tag_err_t      [NumTagErrSrc-1:0] tag_err;
-  logic                             tm_err_valid;
-  err_ev_t                          tm_err;
+  logic            [   NumErrSrc-1:0] err_valid;
+  err_ev_t         [   NumErrSrc-1:0] err_ev;
+  logic            [NumTagErrSrc-1:0] tag_err_valid;
+  tag_err_t        [NumTagErrSrc-1:0] tag_err;
+  logic                               tm_err_valid;
+  err_ev_t                            tm_err;
 
   // DESCRIPTOR FETCH
-  logic                             desc_rd_req_valid;
-  logic                             desc_rd_req_ready;
-  desc_rd_req_t                     desc_rd_req;
-  logic                             desc_rd_rsp_valid;
-  desc_rd_rsp_t                     desc_rd_rsp;
-  logic                             sqe_valid;
-  logic                             sqe_ready;
-  sqe_t                             sqe;
+  logic                               desc_rd_req_valid;
+  logic                               desc_rd_req_ready;
+  desc_rd_req_t                       desc_rd_req;
+  logic                               desc_rd_rsp_valid;
+  desc_rd_rsp_t                       desc_rd_rsp;
+  logic                               sqe_valid;
+  logic                               sqe_ready;
+  sqe_t                               sqe;
 
   // ALLOCATION BROADCAST
-  logic                             alloc_valid;
-  logic                             alloc_ready;
-  logic                             alloc_fire;
-  logic                             rx_alloc_ready;
-  logic                             dma_alloc_ready;
-  logic                             tm_alloc_ready;
-  alloc_t                           alloc;
+  logic                               alloc_valid;
+  logic                               alloc_ready;
+  logic                               alloc_fire;
+  logic                               rx_alloc_ready;
+  logic                               dma_alloc_ready;
+  logic                               tm_alloc_ready;
+  alloc_t                             alloc;
 
   // CONTEXT READ
-  logic                             ctx_rd_valid;
-  logic                             ctx_rd_ready;
-  tag_t                             ctx_rd_tag;
-  logic                             ctx_rsp_valid;
-  ctx_t                             ctx_rsp;
+  logic                               ctx_rd_valid;
+  logic                               ctx_rd_ready;
+  tag_t                               ctx_rd_tag;
+  logic                               ctx_rsp_valid;
+  ctx_t                               ctx_rsp;
 
   // COMMAND PATH
-  logic                             cmd_go_valid;
-  logic                             cmd_go_ready;
-  tag_t                             cmd_go_tag;
-  logic                             cmd_sent_valid;
-  tag_t                             cmd_sent_tag;
-  logic                             cmd_done_valid;
-  tag_t                             cmd_done_tag;
-  logic                             cmd_done_dropped;
+  logic                               cmd_go_valid;
+  logic                               cmd_go_ready;
+  tag_t                               cmd_go_tag;
+  logic                               cmd_sent_valid;
+  tag_t                               cmd_sent_tag;
+  logic                               cmd_done_valid;
+  tag_t                               cmd_done_tag;
+  logic                               cmd_done_dropped;
+  logic                               qry_grant_valid;
+  logic                               qry_grant_ready;
+  grant_t                             qry_grant;
+  logic                               tx_answer_valid;
+  answer_t                            tx_answer;
 
   // RECEIVE PATH
-  logic                             grant_valid;
-  logic                             grant_ready;
-  grant_t                           grant;
-  logic                             grant_done_valid;
-  tag_t                             grant_done_tag;
-  logic          [     NumTags-1:0] grant_held;
-  logic                             grant_lost_valid;
-  tag_t                             grant_lost_tag;
-  logic                             din_hdr_valid;
-  logic                             din_hdr_ready;
-  din_hdr_t                         din_hdr;
-  logic                             din_beat_valid;
-  logic                             din_beat_ready;
-  link_beat_t                       din_beat;
-  logic                             answer_valid;
-  answer_t                          answer;
-  logic                             tm_resp_valid;
-  tm_resp_t                         tm_resp;
+  logic                               grant_valid;
+  logic                               grant_ready;
+  grant_t                             grant;
+  logic                               grant_done_valid;
+  tag_t                               grant_done_tag;
+  logic            [     NumTags-1:0] grant_held;
+  logic                               grant_lost_valid;
+  tag_t                               grant_lost_tag;
+  logic                               din_hdr_valid;
+  logic                               din_hdr_ready;
+  din_hdr_t                           din_hdr;
+  logic                               din_beat_valid;
+  logic                               din_beat_ready;
+  link_beat_t                         din_beat;
+  logic                               answer_valid;
+  answer_t                            answer;
+  logic                               rx_answer_valid;
+  answer_t                            rx_answer;
+  logic                               tm_resp_valid;
+  tm_resp_t                           tm_resp;
 
   // DATA OUT PATH
-  logic                             dout_rd_valid;
-  logic                             dout_rd_ready;
-  dout_rd_req_t                     dout_rd;
-  logic                             dout_data_valid;
-  dout_rd_data_t                    dout_data;
-  logic                             dout_seg_valid;
-  logic                             dout_seg_ready;
-  dout_seg_t                        dout_seg;
-  logic                             dout_beat_valid;
-  logic                             dout_beat_ready;
-  dout_beat_t                       dout_beat;
+  logic                               dout_rd_valid;
+  logic                               dout_rd_ready;
+  dout_rd_req_t                       dout_rd;
+  logic                               dout_data_valid;
+  dout_rd_data_t                      dout_data;
+  logic                               dout_seg_valid;
+  logic                               dout_seg_ready;
+  dout_seg_t                          dout_seg;
+  logic                               dout_beat_valid;
+  logic                               dout_beat_ready;
+  dout_beat_t                         dout_beat;
 
   // TAG LIFECYCLE
-  logic          [     NumTags-1:0] tag_live;
-  logic          [     NumTags-1:0] tag_answered;
-  logic          [     NumTags-1:0] tag_aborting;
-  logic          [     NumTags-1:0] tag_rtt_block;
-  logic          [     NumTags-1:0] tag_cmd_drop;
-  logic          [     NumTags-1:0] dma_busy;
-  logic                             retire_valid;
-  logic                             retire_ready;
-  retire_t                          retire;
-  logic                             free_valid;
-  tag_t                             free_tag;
+  logic            [     NumTags-1:0] tag_live;
+  logic            [     NumTags-1:0] tag_answered;
+  logic            [     NumTags-1:0] tag_aborting;
+  logic            [     NumTags-1:0] tag_rtt_block;
+  logic            [     NumTags-1:0] tag_cmd_drop;
+  logic            [     NumTags-1:0] dma_busy;
+  logic                               retire_valid;
+  logic                               retire_ready;
+  retire_t                            retire;
+  logic                               free_valid;
+  tag_t                               free_tag;
 
   // TASK MANAGEMENT
-  tm_slot_req_t  [  NumTmSlots-1:0] tm_slot_req;
-  logic          [  NumTmSlots-1:0] tm_doorbell;
-  tm_slot_status_t [NumTmSlots-1:0] tm_status;
-  logic                             tm_req_valid;
-  logic                             tm_req_ready;
-  tm_req_t                          tm_req;
-  logic                             cmd_hold;
-  logic                             tm_cpl_valid;
-  logic                             tm_cpl_ready;
-  tm_cpl_t                          tm_cpl;
+  tm_slot_req_t    [  NumTmSlots-1:0] tm_slot_req;
+  logic            [  NumTmSlots-1:0] tm_doorbell;
+  tm_slot_status_t [  NumTmSlots-1:0] tm_status;
+  logic                               tm_req_valid;
+  logic                               tm_req_ready;
+  tm_req_t                            tm_req;
+  logic                               cmd_hold;
+  logic                               tm_cpl_valid;
+  logic                               tm_cpl_ready;
+  tm_cpl_t                            tm_cpl;
 
   // COMPLETION WRITES
-  logic                             cpl_wr_valid;
-  logic                             cpl_wr_ready;
-  cpl_wr_req_t                      cpl_wr;
-  logic                             cpl_ack_valid;
-  logic                             cpl_ack_err;
+  logic                               cpl_wr_valid;
+  logic                               cpl_wr_ready;
+  cpl_wr_req_t                        cpl_wr;
+  logic                               cpl_ack_valid;
+  logic                               cpl_ack_err;
 
   // Every per-tag table takes the record in the same cycle
-  assign alloc_ready = rx_alloc_ready & dma_alloc_ready & tm_alloc_ready;
-  assign alloc_fire  = alloc_valid & alloc_ready;
+  assign alloc_ready  = rx_alloc_ready & dma_alloc_ready & tm_alloc_ready;
+  assign alloc_fire   = alloc_valid & alloc_ready;
+
+  // The transmit builder answers a Query write it could not send, in a cycle
+  // without a device answer.
+  assign answer_valid = rx_answer_valid | tx_answer_valid;
+  assign answer       = rx_answer_valid ? rx_answer : tx_answer;
 
   // REGISTERS AND DOORBELLS
   mo_regs #(
@@ -282,11 +294,18 @@ module mo_ufshc
       .tm_req_i(tm_req),
       .cmd_hold_i(cmd_hold),
       .cmd_drop_i(tag_cmd_drop),
+      .answered_i(tag_answered),
       .cmd_sent_valid_o(cmd_sent_valid),
       .cmd_sent_tag_o(cmd_sent_tag),
       .cmd_done_valid_o(cmd_done_valid),
       .cmd_done_tag_o(cmd_done_tag),
       .cmd_done_dropped_o(cmd_done_dropped),
+      .qry_grant_valid_o(qry_grant_valid),
+      .qry_grant_ready_i(qry_grant_ready),
+      .qry_grant_o(qry_grant),
+      .answer_valid_o(tx_answer_valid),
+      .answer_ready_i(!rx_answer_valid),
+      .answer_o(tx_answer),
       .link_tx_data_o(link_tx_data_o),
       .link_tx_keep_o(link_tx_keep_o),
       .link_tx_last_o(link_tx_last_o),
@@ -324,8 +343,8 @@ module mo_ufshc
       .din_beat_valid_o(din_beat_valid),
       .din_beat_ready_i(din_beat_ready),
       .din_beat_o(din_beat),
-      .answer_valid_o(answer_valid),
-      .answer_o(answer),
+      .answer_valid_o(rx_answer_valid),
+      .answer_o(rx_answer),
       .tm_resp_valid_o(tm_resp_valid),
       .tm_resp_o(tm_resp),
       .tag_err_valid_o(tag_err_valid[TagErrSrcRx]),
@@ -393,6 +412,9 @@ module mo_ufshc
       .grant_done_tag_o(grant_done_tag),
       .grant_lost_valid_o(grant_lost_valid),
       .grant_lost_tag_o(grant_lost_tag),
+      .qry_grant_valid_i(qry_grant_valid),
+      .qry_grant_ready_o(qry_grant_ready),
+      .qry_grant_i(qry_grant),
       .answered_i(tag_answered),
       .aborting_i(tag_aborting),
       .dout_rd_valid_o(dout_rd_valid),

@@ -503,10 +503,10 @@ package mo_pkg;
 
   // Slot state, recovery to register block
   typedef struct packed {
-    logic         busy;     // also set while no sequence number is free
-    tm_outcome_e  outcome;  // result of the last request
+    logic         busy;          // also set while no sequence number is free
+    tm_outcome_e  outcome;       // result of the last request
     logic [7:0]   service_resp;
-    tm_slot_req_t req;      // request in progress or last, read back for the escalation slot
+    tm_slot_req_t req;           // request in progress or last, read back for the escalation slot
   } tm_slot_status_t;
 
   // Task Management Request UPIU, recovery to transmit builder
@@ -560,6 +560,9 @@ package mo_pkg;
     lun_t lun;
     len_t offset;
     len_t length;
+    logic query;        // data of a Query write, sent behind its parked header
+    logic discard;      // Query write not sent, no beats follow
+    logic read_failed;  // discarded because its data read failed
   } dout_seg_t;
 
   typedef struct packed {

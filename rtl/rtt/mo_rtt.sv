@@ -21,6 +21,11 @@ module mo_rtt
     output logic   grant_lost_valid_o,
     output tag_t   grant_lost_tag_o,
 
+    // Local grant of a parked Query write
+    input  logic   qry_grant_valid_i,
+    output logic   qry_grant_ready_o,
+    input  grant_t qry_grant_i,
+
     // Tag state
     input logic [Cfg.NumTags-1:0] answered_i,
     input logic [Cfg.NumTags-1:0] aborting_i,
@@ -71,13 +76,15 @@ module mo_rtt
   logic [NumTags-1:0] fail_set;
   tag_t               cur_tag_q;
   logic               empty_open;
+  logic               cur_query_q;
 
   // A read error marks the tag until its answer, which then holds the stop on its own.
   // A grant discarded before all its reads were issued marks the tag too, because the
   // DMA walks each tag's offsets without gaps.
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
-      fail_set[t] = (fail_valid && (fail_tag == tag_t'(t))) || (empty_open && (cur_tag_q == tag_t'(t)));
+      fail_set[t] = (fail_valid && (fail_tag == tag_t'(t)))
+          || (empty_open && !cur_query_q && (cur_tag_q == tag_t'(t)));
     end
   end
 
@@ -112,31 +119,46 @@ module mo_rtt
   // GRANT QUEUE
   localparam int unsigned GrantCountWidth = $clog2(Cfg.NumGrants + 1);
 
-  logic                         grant_head_valid;
-  logic                         grant_pop;
-  logic                         grant_direct;
-  grant_t                       grant_head;
-  grant_t                       grant_next;
+  logic                             grant_head_valid;
+  logic                             grant_pop;
+  logic                             grant_direct;
+  logic                             grant_in_valid;
+  logic                             grant_in_ready;
+  rtt_grant_t                       grant_in;
+  rtt_grant_t                       grant_head;
+  rtt_grant_t                       grant_next;
+  seg_len_t                         grant_seg;
   // verilator lint_off UNUSEDSIGNAL
-  logic   [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
+  logic       [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
   // verilator lint_on UNUSEDSIGNAL
-  logic                         cur_valid_q;
+  logic                             cur_valid_q;
+
+  // The local grant of a Query write goes first. It comes at most once per
+  // Query write, so the receive parser is never held off for long.
+  assign grant_in_valid = qry_grant_valid_i || grant_valid_i;
+  assign grant_in.grant = qry_grant_valid_i ? qry_grant_i : grant_i;
+  assign grant_in.query = qry_grant_valid_i;
+  assign grant_ready_o = grant_in_ready && !qry_grant_valid_i;
+  assign qry_grant_ready_o = grant_in_ready;
 
   // A grant that finds the cursor idle and the queue empty skips the queue and
   // loads the cursor at once, which takes two cycles off the first read.
-  assign grant_direct = grant_valid_i && !cur_valid_q && !grant_head_valid;
-  assign grant_next   = grant_head_valid ? grant_head : grant_i;
+  assign grant_direct = grant_in_valid && !cur_valid_q && !grant_head_valid;
+  assign grant_next   = grant_head_valid ? grant_head : grant_in;
+
+  // A Query write is one segment whatever DOUT_SEG has become since its check.
+  assign grant_seg    = grant_next.query ? QuerySegBytes : max_seg_q;
 
   mo_fifo #(
-      .data_t(grant_t),
+      .data_t(rtt_grant_t),
       .Depth (Cfg.NumGrants)
   ) u_grants (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_valid_i && !grant_direct),
-      .in_ready_o (grant_ready_o),
-      .in_data_i  (grant_i),
+      .in_valid_i (grant_in_valid && !grant_direct),
+      .in_ready_o (grant_in_ready),
+      .in_data_i  (grant_in),
       .out_valid_o(grant_head_valid),
       .out_ready_i(grant_pop),
       .out_data_o (grant_head),
@@ -175,14 +197,15 @@ module mo_rtt
 
   always_ff @(posedge clk_i) begin
     if (cur_load) begin
-      cur_tag_q      <= grant_next.tag;
-      cur_lun_q      <= grant_next.lun;
-      cur_off_q      <= grant_next.offset;
-      cur_rem_q      <= grant_next.count;
-      cur_seg_q      <= max_seg_q;
-      cur_off_next_q <= grant_next.offset + len_t'(max_seg_q);
-      cur_rem_next_q <= grant_next.count - len_t'(max_seg_q);
-      cur_more_q     <= grant_next.count > len_t'(max_seg_q);
+      cur_tag_q      <= grant_next.grant.tag;
+      cur_lun_q      <= grant_next.grant.lun;
+      cur_query_q    <= grant_next.query;
+      cur_off_q      <= grant_next.grant.offset;
+      cur_rem_q      <= grant_next.grant.count;
+      cur_seg_q      <= grant_seg;
+      cur_off_next_q <= grant_next.grant.offset + len_t'(grant_seg);
+      cur_rem_next_q <= grant_next.grant.count - len_t'(grant_seg);
+      cur_more_q     <= grant_next.grant.count > len_t'(grant_seg);
     end else if (open_fire) begin
       cur_off_q      <= cur_off_next_q;
       cur_rem_q      <= cur_rem_next_q;
@@ -252,6 +275,7 @@ module mo_rtt
   always_comb begin
     seg_push.empty = empty_open;
     seg_push.grant_last = empty_open || !cur_more_q;
+    seg_push.query = cur_query_q;
     seg_push.seg_id = seg_id_q;
     seg_push.tag = cur_tag_q;
     seg_push.lun = cur_lun_q;
@@ -322,6 +346,7 @@ module mo_rtt
       .req_ready_o       (req_push_ready),
       .req_i             (req_push),
       .stop_i            (stop),
+      .failed_i          (failed_q),
       .release_o         (release_slots),
       .dout_data_valid_i (dout_data_valid_i),
       .dout_data_i       (dout_data_i),
@@ -354,7 +379,8 @@ module mo_rtt
   logic lost_valid_q;
   tag_t lost_tag_q;
 
-  assign open_lost = empty_open && ended_q[cur_tag_q[TagIdxWidth-1:0]];
+  // A discarded Query write is reported by the transmit builder as a dropped command.
+  assign open_lost = empty_open && !cur_query_q && ended_q[cur_tag_q[TagIdxWidth-1:0]];
   assign read_lost = buf_drop_valid && ended_q[buf_drop_tag[TagIdxWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -410,7 +436,13 @@ module mo_rtt
   request_step_a :
   assert property (issue && !req_last |-> req_len == ReqLenWidth'(ReqBytes));
   direct_no_push_a :
-  assert property (grant_direct |-> grant_ready_o);
+  assert property (grant_direct |-> grant_in_ready);
+  query_one_segment_a :
+  assert property (cur_valid_q && cur_query_q |-> !cur_more_q);
+  query_grant_stable_a :
+  assert property (qry_grant_valid_i && !qry_grant_ready_o |=> qry_grant_valid_i && $stable(
+      qry_grant_i
+  ));
   lost_no_pile_a :
   assert property (!(lost_wait_q && open_lost && read_lost));
 `endif

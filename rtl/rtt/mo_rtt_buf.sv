@@ -18,6 +18,7 @@ module mo_rtt_buf
     output logic                       req_ready_o,
     input  req_rec_t                   req_i,
     input  logic     [Cfg.NumTags-1:0] stop_i,
+    input  logic     [Cfg.NumTags-1:0] failed_i,
     output logic     [ SpaceWidth-1:0] release_o,
 
     // Read data
@@ -262,6 +263,7 @@ module mo_rtt_buf
   // READER
   logic                              gd_out_now;
   logic                              head_stop;
+  logic                              qry_close;
   slot_ptr_t                         avail_q;  // commit_q - rd_slot_q
   slot_ptr_t                         rd_step;
   logic                              discard_q;
@@ -300,7 +302,7 @@ module mo_rtt_buf
                    && !discard_q && ((avail_q != '0) || early_data) && seg_out_free;
   assign enter_drop = (rd_state_q == RdIdle) && head_valid && !head.empty
                     && (head_stop || discard_q);
-  assign drop_valid_o = enter_drop && !discard_q;
+  assign drop_valid_o = enter_drop && !discard_q && !head.query;
   assign drop_tag_o = head.tag;
 
   // Row reads while streaming
@@ -321,15 +323,20 @@ module mo_rtt_buf
   assign drop_done = (rd_state_q == RdDrop) && (slots_left_q == '0);
 
   // A grant closes here when it was discarded, and the output side has the port first.
-  assign gd_rd_now = !gd_out_now && (((rd_state_q == RdIdle) && head_valid && head.empty)
-                                     || (drop_done && head.grant_last));
+  // A Query write holds no grant of the receive parser, so it closes with a
+  // discard record to the transmit builder instead.
+  assign gd_rd_now = !gd_out_now && !head.query
+                   && (((rd_state_q == RdIdle) && head_valid && head.empty)
+                       || (drop_done && head.grant_last));
+  assign qry_close = head_valid && head.query && seg_out_free
+                   && (((rd_state_q == RdIdle) && head.empty) || drop_done);
 
   always_comb begin
     head_pop = 1'b0;
     if (rd_state_q == RdIdle && head_valid && head.empty) begin
-      head_pop = gd_rd_now;
+      head_pop = head.query ? qry_close : gd_rd_now;
     end else if (drop_done) begin
-      head_pop = gd_rd_now || !head.grant_last;
+      head_pop = head.query ? qry_close : (gd_rd_now || !head.grant_last);
     end else if (rd_issue && row_seg_last) begin
       head_pop = 1'b1;
     end
@@ -407,15 +414,23 @@ module mo_rtt_buf
         end
         default: ;
       endcase
+      if (qry_close) begin
+        dout_seg_valid_q <= 1'b1;
+      end
     end
   end
 
+  // The read error lookup only counts for a segment that was read. A Query write
+  // discarded at its boundary was stopped by its tag ending.
   always_ff @(posedge clk_i) begin
-    if (offer_now) begin
+    if (offer_now || qry_close) begin
       dout_seg_q.tag <= head.tag;
       dout_seg_q.lun <= head.lun;
       dout_seg_q.offset <= head.offset;
       dout_seg_q.length <= len_t'(head.length);
+      dout_seg_q.query <= head.query;
+      dout_seg_q.discard <= qry_close;
+      dout_seg_q.read_failed <= qry_close && !head.empty && failed_i[head.tag[TagIdxWidth-1:0]];
     end
   end
 
@@ -444,7 +459,7 @@ module mo_rtt_buf
       meta_q.first <= rd_upper ? WordIdxWidth'(2) : '0;
       meta_q.words <= row_words;
       meta_q.seg_last <= row_seg_last;
-      meta_q.grant_last <= row_seg_last && head.grant_last;
+      meta_q.grant_last <= row_seg_last && head.grant_last && !head.query;
       meta_q.tag <= head.tag;
     end
   end
@@ -552,6 +567,10 @@ module mo_rtt_buf
   assert property (!(gd_out_now && gd_rd_now));
   seg_offer_nonzero_a :
   assert property (offer_now |-> head.length != '0);
+  one_offer_a :
+  assert property (!(offer_now && qry_close));
+  query_single_segment_a :
+  assert property (head_valid && head.query |-> head.grant_last);
   stream_has_head_a :
   assert property (rd_state_q != RdIdle |-> head_valid && !head.empty);
   dout_seg_stable_a :

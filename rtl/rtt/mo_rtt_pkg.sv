@@ -8,10 +8,20 @@ package mo_rtt_pkg;
   typedef logic [SegIdWidth-1:0] seg_id_t;
   typedef logic [DoutSegWidth-1:0] seg_len_t;
 
+  // Largest segment, used for a Query write so that its data is never split
+  localparam logic [DoutSegWidth-1:0] QuerySegBytes = DoutSegWidth'(65536);
+
+  // Grant from the receive parser, or the local grant of a Query write
+  typedef struct packed {
+    grant_t grant;
+    logic   query;
+  } rtt_grant_t;
+
   // One Data Out segment, or an empty marker that closes a discarded grant
   typedef struct packed {
     logic     empty;
     logic     grant_last;
+    logic     query;
     seg_id_t  seg_id;
     tag_t     tag;
     lun_t     lun;

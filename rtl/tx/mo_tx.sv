@@ -33,11 +33,22 @@ module mo_tx
     input  tm_req_t                   tm_req_i,
     input  logic                      cmd_hold_i,
     input  logic    [Cfg.NumTags-1:0] cmd_drop_i,
+    input  logic    [Cfg.NumTags-1:0] answered_i,
     output logic                      cmd_sent_valid_o,
     output tag_t                      cmd_sent_tag_o,
     output logic                      cmd_done_valid_o,
     output tag_t                      cmd_done_tag_o,
     output logic                      cmd_done_dropped_o,
+
+    // Query write data, read by the RTT engine
+    output logic   qry_grant_valid_o,
+    input  logic   qry_grant_ready_i,
+    output grant_t qry_grant_o,
+
+    // Local answer of a Query write whose data read failed before it was sent
+    output logic    answer_valid_o,
+    input  logic    answer_ready_i,
+    output answer_t answer_o,
 
     // Link transmit stream
     output logic [LinkDataWidth-1:0] link_tx_data_o,
@@ -69,16 +80,19 @@ module mo_tx
     tag_t       tag;
   } tx_beat_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TxIdle,
     TxHeader,
-    TxData
+    TxData,
+    TxSink,  // beats of a dropped Query write, taken and not sent
+    TxEnd  // dropped or failed Query write, waiting to report
   } tx_state_e;
 
   typedef enum logic [1:0] {
     PacketCommand,
     PacketDataOut,
-    PacketTaskMgmt
+    PacketTaskMgmt,
+    PacketQuery
   } packet_e;
 
   // COMMAND QUEUE AND CONTEXT PREFETCH
@@ -168,6 +182,9 @@ module mo_tx
   logic head_fresh_q;
   logic head_drop_q;
   logic head_drop;
+  logic head_query_write;
+  logic park_take;
+  logic park_valid_q;
   logic cmd_ok;
   logic link_cmd_done;
   logic pick_cmd;
@@ -191,7 +208,12 @@ module mo_tx
   // the last beat of a command is on the link. Testing the beat rather than its
   // handshake keeps link ready off the FIFO.
   assign head_drop = ctx_valid && head_fresh_q && head_drop_q && !(main_valid_q && main_q.cmd_last);
-  assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !cmd_hold_i;
+  assign head_query_write = (ctx_head.ctx.kind == DescQuery) && (ctx_head.ctx.dir == DirWrite);
+  assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !cmd_hold_i && !head_query_write;
+
+  // A Query write leaves the FIFO for the park, so the commands behind it can
+  // go while its data is read.
+  assign park_take = ctx_valid && head_fresh_q && !head_drop_q && head_query_write && !park_valid_q;
 
   // HEADER BUILDERS
   upiu_hdr_t cmd_hdr;
@@ -250,6 +272,73 @@ module mo_tx
     end
   end
 
+  // QUERY WRITE PARK
+  // The parked header waits for its data segment, which comes back from the RTT
+  // engine through the Data Out path and is sent as the Query Request.
+  upiu_hdr_t park_hdr_q;
+  logic      park_release;
+  logic      qry_grant_valid_q;
+  grant_t    qry_grant_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q      <= 1'b0;
+      qry_grant_valid_q <= 1'b0;
+    end else begin
+      if (park_take) begin
+        park_valid_q <= 1'b1;
+      end else if (park_release) begin
+        park_valid_q <= 1'b0;
+      end
+      if (park_take) begin
+        qry_grant_valid_q <= 1'b1;
+      end else if (qry_grant_ready_i) begin
+        qry_grant_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_take) begin
+      park_hdr_q         <= cmd_hdr;
+      park_hdr_q.seg_len <= ctx_head.ctx.exp_len;
+      qry_grant_q.tag    <= ctx_head.tag;
+      qry_grant_q.lun    <= '0;
+      qry_grant_q.offset <= '0;
+      qry_grant_q.count  <= ctx_head.ctx.exp_len;
+    end
+  end
+
+  assign qry_grant_valid_o = qry_grant_valid_q;
+  assign qry_grant_o = qry_grant_q;
+
+  // QUERY RECORD CHECK
+  // A Query write is a command until its first beat is offered, so its record
+  // takes the same registered drop lookup as the head command.
+  logic seg_fresh_q;
+  logic seg_drop_q;
+  logic seg_answered_q;
+  logic seg_query;
+  logic seg_quiet;
+  logic seg_go;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_fresh_q <= 1'b0;
+    end else begin
+      seg_fresh_q <= dout_seg_valid_i && !dout_seg_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seg_drop_q     <= cmd_drop_i[dout_seg_i.tag[TagIdxWidth-1:0]];
+    seg_answered_q <= answered_i[dout_seg_i.tag[TagIdxWidth-1:0]];
+  end
+
+  assign seg_query = dout_seg_i.query;
+  assign seg_quiet = dout_seg_i.discard || seg_drop_q;  // nothing goes on the link
+  assign seg_go    = !seg_query || (seg_fresh_q && (seg_quiet || !cmd_hold_i));
+
   // PACKET ARBITER
   // Every packet pushes its first header beat in the cycle it is picked, straight
   // from its source. A command also needs the beat to land in the output register,
@@ -275,23 +364,35 @@ module mo_tx
   tx_beat_t                      push_beat;
   logic                          packet_end;
   upiu_hdr_t                     next_hdr;
+  logic                          end_unsent_q;
+  logic                          end_ready;
+  logic                          qry_end;
+  logic                          answer_valid_q;
 
   // Task management first, then Data Out and commands take turns when both wait.
-  assign idle             = (state_q == TxIdle);
-  assign tm_turn          = tm_req_valid_i;
-  assign dout_turn        = !tm_turn && dout_seg_valid_i && (!cmd_ok || !last_dout_q);
-  assign cmd_turn         = !tm_turn && !dout_turn && cmd_ok;
+  // A Query Request is offered in the cycle after its pick, as a command is.
+  assign idle = (state_q == TxIdle);
+  assign tm_turn = tm_req_valid_i;
+  assign dout_turn = !tm_turn && dout_seg_valid_i && seg_go && (!cmd_ok || !last_dout_q);
+  assign cmd_turn = !tm_turn && !dout_turn && cmd_ok;
 
-  assign pick_tm          = idle && tm_turn && push_ready;
-  assign pick_dout        = idle && dout_turn && push_ready;
-  assign pick_cmd         = idle && cmd_turn && push_direct;
+  assign pick_tm = idle && tm_turn && push_ready;
+  assign pick_dout = idle && dout_turn && (!seg_query ? push_ready : (seg_quiet || push_direct));
+  assign pick_cmd = idle && cmd_turn && push_direct;
+  assign park_release = pick_dout && seg_query;
 
-  assign tm_req_ready_o   = pick_tm;
+  assign tm_req_ready_o = pick_tm;
   assign dout_seg_ready_o = pick_dout;
-  assign ctx_pop          = pick_cmd_q || head_drop;
+  assign ctx_pop = pick_cmd_q || head_drop || park_take;
 
-  assign header_last      = (beat_q == LastHeaderBeat);
-  assign next_hdr         = tm_turn ? tm_hdr : dout_turn ? dout_hdr : cmd_hdr;
+  assign header_last = (beat_q == LastHeaderBeat);
+  assign next_hdr = tm_turn ? tm_hdr : !dout_turn ? cmd_hdr : seg_query ? park_hdr_q : dout_hdr;
+
+  // A dropped or failed Query write shares the command done event with the
+  // link and the head drop, so it waits for both to be clear.
+  assign end_ready        = !(main_valid_q && main_q.cmd_last) && !head_drop
+                          && !(end_unsent_q && answer_valid_q);
+  assign qry_end = (state_q == TxEnd) && end_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,13 +400,28 @@ module mo_tx
       beat_q      <= '0;
       packet_q    <= PacketCommand;
       last_dout_q <= 1'b0;
+    end else if (pick_dout && seg_query && seg_quiet) begin
+      state_q     <= dout_seg_i.discard ? TxEnd : TxSink;
+      last_dout_q <= 1'b1;
     end else if (pick_tm || pick_dout || pick_cmd) begin
-      state_q  <= TxHeader;
-      beat_q   <= BeatIdxWidth'(1);
-      packet_q <= pick_tm ? PacketTaskMgmt : pick_dout ? PacketDataOut : PacketCommand;
+      state_q <= TxHeader;
+      beat_q  <= BeatIdxWidth'(1);
+      if (pick_tm) begin
+        packet_q <= PacketTaskMgmt;
+      end else if (pick_dout) begin
+        packet_q <= seg_query ? PacketQuery : PacketDataOut;
+      end else begin
+        packet_q <= PacketCommand;
+      end
       if (!pick_tm) begin
         last_dout_q <= pick_dout;
       end
+    end else if (state_q == TxSink) begin
+      if (dout_beat_valid_i && dout_beat_i.last) begin
+        state_q <= TxEnd;
+      end
+    end else if (qry_end) begin
+      state_q <= TxIdle;
     end else if (packet_end) begin
       state_q <= TxIdle;
     end else if ((state_q == TxHeader) && push_fire) begin
@@ -320,9 +436,10 @@ module mo_tx
   // load does not wait for the pick.
   always_ff @(posedge clk_i) begin
     if (idle) begin
-      hdr_q       <= next_hdr;
-      cur_tag_q   <= next_hdr.task_tag;
-      keep_last_q <= (dout_seg_i.length[2:0] == '0) ? '1 : ~(8'hff << dout_seg_i.length[2:0]);
+      hdr_q        <= next_hdr;
+      cur_tag_q    <= next_hdr.task_tag;
+      keep_last_q  <= (dout_seg_i.length[2:0] == '0) ? '1 : ~(8'hff << dout_seg_i.length[2:0]);
+      end_unsent_q <= dout_seg_i.read_failed && !seg_answered_q;
     end
   end
 
@@ -334,15 +451,16 @@ module mo_tx
     push_beat.beat.keep = '1;
     case (state_q)
       TxIdle: begin
-        push_valid = pick_tm || pick_dout || pick_cmd;
+        push_valid = pick_tm || (pick_dout && !(seg_query && seg_quiet)) || pick_cmd;
         push_beat.beat.data = next_hdr[LinkDataWidth-1:0];
-        push_beat.cmd_first = cmd_turn;
-        push_beat.tag = ctx_head.tag;
+        push_beat.cmd_first = cmd_turn || (dout_turn && seg_query);
+        push_beat.tag = dout_turn ? dout_seg_i.tag : ctx_head.tag;
       end
       TxHeader: begin
         push_valid = 1'b1;
         push_beat.beat.data = hdr_q[LinkDataWidth*beat_q+:LinkDataWidth];
-        push_beat.beat.last = (packet_q != PacketDataOut) && header_last;
+        push_beat.beat.last = (packet_q != PacketDataOut) && (packet_q != PacketQuery)
+                            && header_last;
         push_beat.cmd_last = (packet_q == PacketCommand) && header_last;
       end
       TxData: begin
@@ -350,6 +468,7 @@ module mo_tx
         push_beat.beat.data = dout_beat_i.data;
         push_beat.beat.keep = dout_beat_i.last ? keep_last_q : '1;
         push_beat.beat.last = dout_beat_i.last;
+        push_beat.cmd_last = (packet_q == PacketQuery) && dout_beat_i.last;
       end
       default: ;
     endcase
@@ -357,7 +476,7 @@ module mo_tx
 
   assign push_fire = push_valid && push_ready;
   assign packet_end = push_fire && push_beat.beat.last;
-  assign dout_beat_ready_o = (state_q == TxData) && push_ready;
+  assign dout_beat_ready_o = ((state_q == TxData) && push_ready) || (state_q == TxSink);
 
   // LINK OUTPUT REGISTER
   // A register with a skid entry behind it. Only beats pushed while the skid entry is
@@ -409,9 +528,34 @@ module mo_tx
   assign link_cmd_done = main_valid_q && link_tx_ready_i && main_q.cmd_last;
   assign cmd_sent_valid_o = main_valid_q && main_q.cmd_first && !offered_q;
   assign cmd_sent_tag_o = main_q.tag;
-  assign cmd_done_valid_o = link_cmd_done || head_drop;
-  assign cmd_done_tag_o = link_cmd_done ? main_q.tag : ctx_head.tag;
-  assign cmd_done_dropped_o = head_drop;
+  assign cmd_done_valid_o = link_cmd_done || head_drop || qry_end;
+  assign cmd_done_tag_o = link_cmd_done ? main_q.tag : head_drop ? ctx_head.tag : cur_tag_q;
+  assign cmd_done_dropped_o = head_drop || (qry_end && !end_unsent_q);
+
+  // LOCAL ANSWER
+  // Answers from the receive parser have the channel first.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+    end else if (qry_end && end_unsent_q) begin
+      answer_valid_q <= 1'b1;
+    end else if (answer_ready_i) begin
+      answer_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (qry_end && end_unsent_q) begin
+      answer_o.tag <= cur_tag_q;
+    end
+  end
+
+  assign answer_o.upiu_type = UpiuQueryResp;
+  assign answer_o.status = ScsiGood;
+  assign answer_o.response = RespNotSent;
+  assign answer_o.flags = '0;
+  assign answer_o.residual = '0;
+  assign answer_valid_o = answer_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -426,7 +570,7 @@ module mo_tx
       dout_beats_left_q <= '0;
     end else if (pick_dout) begin
       dout_beats_left_q <= DoutSegWidth'((dout_seg_i.length + 32'd7) >> 3);
-    end else if (state_q == TxData && push_fire) begin
+    end else if ((state_q == TxData && push_fire) || (state_q == TxSink && dout_beat_valid_i)) begin
       dout_beats_left_q <= dout_beats_left_q - 1'b1;
     end
   end
@@ -443,7 +587,7 @@ module mo_tx
   dout_seg_length_a :
   assert property (dout_seg_valid_i |-> dout_seg_i.length != '0);
   dout_last_count_a :
-  assert property (state_q == TxData && dout_beat_valid_i |->
+  assert property ((state_q == TxData || state_q == TxSink) && dout_beat_valid_i |->
                    dout_beat_i.last == (dout_beats_left_q == DoutSegWidth'(1)));
   dout_seg_stable_a :
   assert property (dout_seg_valid_i && !dout_seg_ready_o |=> dout_seg_valid_i && $stable(
@@ -467,6 +611,26 @@ module mo_tx
   assert property (idle && tm_req_valid_i && push_ready |-> pick_tm);
   hold_stops_command_a :
   assert property (cmd_hold_i |-> !pick_cmd);
+  hold_stops_query_a :
+  assert property (cmd_hold_i && seg_query && !seg_quiet |-> !pick_dout);
+  query_parked_a :
+  assert property (dout_seg_valid_i && seg_query |-> park_valid_q
+                   && dout_seg_i.tag == park_hdr_q.task_tag);
+  discard_is_query_a :
+  assert property (dout_seg_valid_i && dout_seg_i.discard |-> seg_query);
+  one_done_source_a :
+  assert property ($onehot0({link_cmd_done, head_drop, qry_end}));
+  park_take_alone_a :
+  assert property (!(park_take && (pick_cmd_q || head_drop)));
+  query_grant_stable_a :
+  assert property (qry_grant_valid_o && !qry_grant_ready_i |=> qry_grant_valid_o && $stable(
+      qry_grant_o
+  ));
+  answer_stable_a :
+  assert property (answer_valid_o && !answer_ready_i |=> answer_valid_o && $stable(answer_o));
+  query_offered_next_a :
+  assert property (pick_dout && seg_query && !seg_quiet |=> link_tx_valid_o
+                   && main_q.cmd_first && cmd_sent_valid_o);
   one_done_a :
   assert property (!(link_cmd_done && head_drop));
   no_drop_and_pick_a :
