@@ -19,6 +19,10 @@ module mo_fv_seg_fetch
     input logic   grant_valid_i,
     input grant_t grant_i,
 
+    // Local grants of Query writes from the transmit builder
+    input logic   qry_grant_valid_i,
+    input grant_t qry_grant_i,
+
     // Tag state
     input logic [NumTags-1:0] answered_i,
     input logic [NumTags-1:0] aborting_i,
@@ -42,6 +46,7 @@ module mo_fv_seg_fetch
 
   // verilator lint_off UNUSEDSIGNAL
   logic          grant_ready;
+  logic          qry_grant_ready;
   logic          grant_done_valid;
   tag_t          grant_done_tag;
   logic          tag_err_valid;
@@ -72,6 +77,11 @@ module mo_fv_seg_fetch
       .grant_i           (grant_i),
       .grant_done_valid_o(grant_done_valid),
       .grant_done_tag_o  (grant_done_tag),
+      .grant_lost_valid_o(),
+      .grant_lost_tag_o  (),
+      .qry_grant_valid_i (qry_grant_valid_i),
+      .qry_grant_ready_o (qry_grant_ready),
+      .qry_grant_i       (qry_grant_i),
       .answered_i        (answered_i),
       .aborting_i        (aborting_i),
       .dout_rd_valid_o   (dout_rd_valid),
@@ -114,33 +124,43 @@ module mo_fv_seg_fetch
     end
   end
 
-  // GRANT CHANNEL
+  // GRANT CHANNELS
   // The receive parser holds a grant until it is taken and gives each tag
   // contiguous grants from offset 0, each at least one byte and inside the
-  // largest transfer.
+  // largest transfer. A local grant follows the same rules and is at most the
+  // largest Data Out segment, as the descriptor check allows.
   logic   grant_wait_q;
   grant_t grant_held_q;
+  logic   qry_wait_q;
+  grant_t qry_held_q;
   len_t   watch_next_q;
   logic   grant_fire;
+  logic   qry_fire;
+  grant_t fired;
   logic   watch_grant;
 
   assign grant_fire  = grant_valid_i && grant_ready;
-  assign watch_grant = grant_fire && grant_i.tag == tag_t'(watch_q);
+  assign qry_fire    = qry_grant_valid_i && qry_grant_ready;
+  assign fired       = qry_fire ? qry_grant_i : grant_i;
+  assign watch_grant = (grant_fire || qry_fire) && fired.tag == tag_t'(watch_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_wait_q <= 1'b0;
+      qry_wait_q   <= 1'b0;
       watch_next_q <= '0;
     end else begin
       grant_wait_q <= grant_valid_i && !grant_ready;
+      qry_wait_q   <= qry_grant_valid_i && !qry_grant_ready;
       if (watch_grant) begin
-        watch_next_q <= grant_i.offset + grant_i.count;
+        watch_next_q <= fired.offset + fired.count;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     grant_held_q <= grant_i;
+    qry_held_q   <= qry_grant_i;
   end
 
   always_comb begin
@@ -148,13 +168,28 @@ module mo_fv_seg_fetch
       if (grant_wait_q) begin
         assume (grant_valid_i && grant_i == grant_held_q);
       end
+      if (qry_wait_q) begin
+        assume (qry_grant_valid_i && qry_grant_i == qry_held_q);
+      end
       if (grant_valid_i) begin
         assume (32'(grant_i.tag) < NumTags && grant_i.count != '0);
         assume ({1'b0, grant_i.offset} + {1'b0, grant_i.count} <= {1'b0, MaxTransferBytes});
       end
+      if (qry_grant_valid_i) begin
+        assume (32'(qry_grant_i.tag) < NumTags && qry_grant_i.count != '0);
+        assume (qry_grant_i.count <= len_t'(mo_rtt_pkg::QuerySegBytes));
+        assume ({1'b0, qry_grant_i.offset} + {1'b0, qry_grant_i.count}
+                <= {1'b0, MaxTransferBytes});
+      end
       if (grant_valid_i && grant_i.tag == tag_t'(watch_q)) begin
         assume (grant_i.offset == watch_next_q);
       end
+      if (qry_grant_valid_i && qry_grant_i.tag == tag_t'(watch_q)) begin
+        assume (qry_grant_i.offset == watch_next_q);
+      end
+      // Both channels name the watched tag only one at a time.
+      assume (!(grant_valid_i && qry_grant_valid_i && grant_i.tag == tag_t'(watch_q)
+                && qry_grant_i.tag == tag_t'(watch_q)));
     end
   end
 
@@ -240,8 +275,8 @@ module mo_fv_seg_fetch
       opened_q     <= 1'b0;
       opened_end_q <= '0;
     end else begin
-      if (watch_grant && grant_i.offset <= watch_offset_q
-          && {1'b0, watch_offset_q} < {1'b0, grant_i.offset} + {1'b0, grant_i.count}) begin
+      if (watch_grant && fired.offset <= watch_offset_q
+          && {1'b0, watch_offset_q} < {1'b0, fired.offset} + {1'b0, fired.count}) begin
         granted_q <= 1'b1;
       end
       if (watch_open) begin
@@ -272,6 +307,8 @@ module mo_fv_seg_fetch
   logic cursor_on_watch;
   logic head_on_watch;
   logic ring_on_watch;
+  mo_rtt_pkg::rtt_grant_t grant_head_rec;
+  mo_rtt_pkg::rtt_grant_t grant_ring_rec;
   grant_t grant_head;
   grant_t grant_ring;
   logic grant_head_valid;
@@ -284,9 +321,11 @@ module mo_fv_seg_fetch
   assign seg_size = (glb_cfg_q.max_dout_seg < DoutSegWidth'(64)) ? DoutSegWidth'(64)
                   : {glb_cfg_q.max_dout_seg[DoutSegWidth-1:3], 3'b000};
   assign grant_head_valid = u_rtt.u_grants.out_valid_q;
-  assign grant_head = u_rtt.u_grants.out_data_q;
+  assign grant_head_rec = u_rtt.u_grants.out_data_q;
+  assign grant_head = grant_head_rec.grant;
   assign grant_ring_valid = u_rtt.u_grants.gen_ring.ring_count_q != '0;
-  assign grant_ring = u_rtt.u_grants.gen_ring.ring_q[0];
+  assign grant_ring_rec = u_rtt.u_grants.gen_ring.ring_q[0];
+  assign grant_ring = grant_ring_rec.grant;
   assign cursor_on_watch = u_rtt.cur_valid_q && u_rtt.cur_tag_q == tag_t'(watch_q);
   assign head_on_watch = grant_head_valid && grant_head.tag == tag_t'(watch_q);
   assign ring_on_watch = grant_ring_valid && grant_ring.tag == tag_t'(watch_q);
@@ -308,8 +347,18 @@ module mo_fv_seg_fetch
       if (grant_head_valid) begin
         head_nonzero : assert (grant_head.count != '0 && 32'(grant_head.tag) < NumTags);
       end
+      if (grant_head_valid && grant_head_rec.query) begin
+        head_query_short : assert (grant_head.count <= len_t'(mo_rtt_pkg::QuerySegBytes));
+      end
       if (grant_ring_valid) begin
         ring_nonzero : assert (grant_ring.count != '0 && 32'(grant_ring.tag) < NumTags);
+      end
+      if (grant_ring_valid && grant_ring_rec.query) begin
+        ring_query_short : assert (grant_ring.count <= len_t'(mo_rtt_pkg::QuerySegBytes));
+      end
+      if (u_rtt.cur_valid_q && u_rtt.cur_query_q) begin
+        cursor_query_one :
+        assert (u_rtt.cur_seg_q == mo_rtt_pkg::QuerySegBytes && !u_rtt.cur_more_q);
       end
       if (u_rtt.cur_valid_q || grant_head_valid) begin
         max_seg_settled : assert (u_rtt.max_seg_q == seg_size);
@@ -348,6 +397,7 @@ module mo_fv_seg_fetch
     if (rst_ni) begin
       cover_open : cover (watch_open);
       cover_open_later : cover (watch_open && u_rtt.seg_push.offset != '0 && opened_end_q != '0);
+      cover_open_query : cover (watch_open && u_rtt.seg_push.query);
     end
   end
 

@@ -19,6 +19,7 @@ module mo_fv_seg_offer
     input logic                        req_valid_i,
     input req_rec_t                    req_i,
     input logic          [NumTags-1:0] stop_i,
+    input logic          [NumTags-1:0] failed_i,
     input logic                        dout_data_valid_i,
     input dout_rd_data_t               dout_data_i,
     input logic                        dout_seg_ready_i,
@@ -61,6 +62,7 @@ module mo_fv_seg_offer
       .req_ready_o       (req_ready),
       .req_i             (req_i),
       .stop_i            (stop_i),
+      .failed_i          (failed_i),
       .release_o         (release_slots),
       .dout_data_valid_i (dout_data_valid_i),
       .dout_data_i       (dout_data_i),
@@ -108,8 +110,9 @@ module mo_fv_seg_offer
         && record.length == watch_length_q;
   endfunction
 
+  // A discard record closes a Query write without data, so it offers no bytes.
   function automatic logic out_covers(dout_seg_t seg);
-    return seg.tag == tag_t'(watch_q) && seg.offset == watch_offset_q
+    return !seg.discard && seg.tag == tag_t'(watch_q) && seg.offset == watch_offset_q
         && seg.length == len_t'(watch_length_q);
   endfunction
 
@@ -215,6 +218,8 @@ module mo_fv_seg_offer
     if (rst_ni) begin
       cover_offer : cover (watch_offer);
       cover_offer_behind : cover (watch_offer && ring_count != '0);
+      cover_offer_query : cover (watch_offer && dout_seg.query);
+      cover_discard : cover (dout_seg_valid && dout_seg_ready_i && dout_seg.discard);
     end
   end
 
