@@ -125,17 +125,26 @@ types are in ``mo_pkg``.
        offered on the link, whether or not it is accepted.
        ``cmd_done`` when the builder no longer holds an entry for the tag,
        after the last beat or when the command is dropped because the tag is
-       aborting or answered (``dropped`` set, no ``cmd_sent``).
+       aborting or answered (``dropped`` set, no ``cmd_sent``). For a Query
+       write the last beat is the last data beat, and a Query write whose
+       data read failed before it was sent gives ``cmd_done`` without
+       ``dropped``.
    * - ``grant``
      - rx, rtt
      - valid, ready
      - A checked RTT, in arrival order. The receive parser raises the tag's
        outstanding grant count when it issues the grant.
+   * - ``qry_grant``
+     - tx, rtt
+     - valid, ready
+     - The local grant of a parked Query write: offset 0, count the expected
+       length, which the descriptor check keeps within one segment.
    * - ``grant_done``
      - rtt, rx
      - event
-     - Exactly once per grant, when its last Data Out beat has been taken by
-       the transmit builder or the grant has been discarded.
+     - Exactly once per grant of the receive parser, when its last Data Out
+       beat has been taken by the transmit builder or the grant has been
+       discarded. A local grant gives none.
    * - ``dout_rd``, ``dout_data``
      - rtt, dma
      - valid, ready, then event
@@ -148,7 +157,11 @@ types are in ``mo_pkg``.
      - rtt, tx
      - valid, ready
      - A Data Out segment, offered once its first data is buffered, then
-       exactly ceil(length / 8) beats of it, ``last`` on the final one.
+       exactly ceil(length / 8) beats of it, ``last`` on the final one. A
+       record with ``query`` set holds the data of the parked Query write. With
+       ``discard`` also set it has no beats and closes a Query write that
+       will not be sent, and ``read_failed`` tells a read error from an ended
+       tag.
    * - ``din_hdr``, ``din_beat``
      - rx, dma
      - valid, ready
@@ -158,13 +171,15 @@ types are in ``mo_pkg``.
        count, which the DMA lowers once every write of that packet is
        acknowledged. Data In offsets of one tag are contiguous.
    * - ``answer``
-     - rx, tm and cpl
+     - rx or tx, tm and cpl
      - event
      - After the last beat of a Response, Reject, NOP IN or Query Response for
        a live, unanswered tag of the matching kind. Any response buffer
        hand-over of that packet happened earlier. At most one answer every four
        cycles. The completion writer stores the record in a way that a retire
-       pick of the same tag in a later cycle reads it.
+       pick of the same tag in a later cycle reads it. The transmit builder
+       answers a Query write that was never sent with status 0 and response
+       0x83 in a cycle without a receive parser answer.
    * - ``tag_err``
      - rx, dma, rtt to tm
      - event
@@ -420,6 +435,61 @@ fanout costs more than its logic. The retire path runs from the late busy
 inputs through the ready AND, the 16-way search of a group and the cancel of
 a candidate equal to the pick. The worst slack moves by tens of picoseconds
 between runs as the rest of the unit changes.
+
+Query write data
+----------------
+
+A Query write carries its data in the request, so the transmit builder sends
+it as a Data Out segment behind a Query Request header. The data path is the
+one that Data Out already uses.
+
+- The command unit moves the Query write from the head of its context FIFO
+  into a one-entry park, with the header built and the data segment length
+  set to the expected length. Commands and NOP OUTs behind it go on.
+- The park raises a local grant (tag, offset 0, the expected length) to the
+  RTT engine, which takes it ahead of the receive parser's grants into the
+  same 32-entry grant queue. A second Query write waits at the FIFO head
+  until the park is free.
+- The RTT engine cuts the local grant as one segment whatever DOUT_SEG is now,
+  reads it through the DMA and offers it marked ``query`` when its first beat
+  arrives. Its last beat raises no ``grant_done``, because the receive
+  parser never counted it.
+- The packet arbiter treats the record as a command. It reads the tag's drop
+  bit one cycle ahead, waits while ``cmd_hold`` is set, and picks only when
+  the first header beat goes straight to the link, so ``cmd_sent`` comes in
+  the first cycle the beat is offered. The parked header replaces the Data Out
+  header and the beats follow.
+
+A Query write that is not sent still comes back through the segment channel,
+so the park, ``cmd_done`` and the local answer all follow one order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - RTT engine
+     - Transmit builder
+   * - tag aborting or answered before the segment opens
+     - ``discard`` record, no read
+     - ``cmd_done`` with ``dropped``
+   * - tag aborting or answered after the read started
+     - reads drained, ``discard`` record
+     - ``cmd_done`` with ``dropped``
+   * - read error before the segment is offered
+     - reads drained, ``discard`` and ``read_failed``
+     - ``cmd_done`` and an answer with response 0x83, unless the tag is
+       already answered
+   * - tag aborting or answered while the offer waits for the builder
+     - beats sent as usual
+     - beats taken and not sent, ``cmd_done`` with ``dropped``
+   * - read error after the offer
+     - beats padded with zeros, 0x24 logged
+     - packet sent
+
+The read error keeps the DMA's 0x20 as the tag's first error, so the entry
+shows error 0x20 and response 0x83. The builder reports a drop or a failure
+only while no command's last beat sits in the output register and the head is
+not being dropped, so the three sources of ``cmd_done`` never meet.
 
 Write latency budget
 --------------------
