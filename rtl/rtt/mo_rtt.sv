@@ -142,12 +142,15 @@ module mo_rtt
   assign qry_grant_ready_o = grant_in_ready;
 
   // A grant that finds the cursor idle and the queue empty skips the queue and
-  // loads the cursor at once, which takes two cycles off the first read.
-  assign grant_direct = grant_in_valid && !cur_valid_q && !grant_head_valid;
-  assign grant_next   = grant_head_valid ? grant_head : grant_in;
+  // loads the cursor at once, which takes two cycles off the first read. A local
+  // grant always goes through the queue, which keeps its select off the cursor
+  // adders.
+  assign grant_direct = grant_valid_i && !qry_grant_valid_i && !cur_valid_q && !grant_head_valid;
+  assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
+  assign grant_next.query = grant_head_valid && grant_head.query;
 
   // A Query write is one segment whatever DOUT_SEG has become since its check.
-  assign grant_seg    = grant_next.query ? QuerySegBytes : max_seg_q;
+  assign grant_seg = grant_next.query ? QuerySegBytes : max_seg_q;
 
   mo_fifo #(
       .data_t(rtt_grant_t),

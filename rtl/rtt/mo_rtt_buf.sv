@@ -288,7 +288,11 @@ module mo_rtt_buf
   row_meta_t                         meta_q;
 
   assign head_stop = stop_i[head.tag[TagIdxWidth-1:0]];
-  assign seg_out_free = !dout_seg_valid_q || dout_seg_ready_i;
+  // A new offer waits for the offer register to empty rather than for its
+  // handshake, which keeps the transmit builder's pick and the task management
+  // hold behind it off the reader. The reader is still streaming the previous
+  // segment when it is taken, so no cycle is lost while data flows.
+  assign seg_out_free = !dout_seg_valid_q;
 
   // Idle decisions on the head record
   logic early_data;

@@ -185,6 +185,7 @@ module mo_tx
   logic head_query_write;
   logic park_take;
   logic park_valid_q;
+  logic hold_q;
   logic cmd_ok;
   logic link_cmd_done;
   logic pick_cmd;
@@ -197,7 +198,9 @@ module mo_tx
       head_fresh_q <= 1'b0;
       head_drop_q  <= 1'b0;
       pick_cmd_q   <= 1'b0;
+      hold_q       <= 1'b0;
     end else begin
+      hold_q       <= cmd_hold_i;
       head_fresh_q <= ctx_valid && !ctx_pop && !pick_cmd;
       head_drop_q  <= cmd_drop_i[ctx_head.tag[TagIdxWidth-1:0]];
       pick_cmd_q   <= pick_cmd;
@@ -209,7 +212,10 @@ module mo_tx
   // handshake keeps link ready off the FIFO.
   assign head_drop = ctx_valid && head_fresh_q && head_drop_q && !(main_valid_q && main_q.cmd_last);
   assign head_query_write = (ctx_head.ctx.kind == DescQuery) && (ctx_head.ctx.dir == DirWrite);
-  assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !cmd_hold_i && !head_query_write;
+  // The turns use the hold of the last cycle and only the picks see the live one,
+  // so the late hold stays off the header and beat muxes. A rising hold costs one
+  // idle cycle.
+  assign cmd_ok = ctx_valid && head_fresh_q && !head_drop_q && !hold_q && !head_query_write;
 
   // A Query write leaves the FIFO for the park, so the commands behind it can
   // go while its data is read.
@@ -337,7 +343,7 @@ module mo_tx
 
   assign seg_query = dout_seg_i.query;
   assign seg_quiet = dout_seg_i.discard || seg_drop_q;  // nothing goes on the link
-  assign seg_go    = !seg_query || (seg_fresh_q && (seg_quiet || !cmd_hold_i));
+  assign seg_go    = !seg_query || (seg_fresh_q && (seg_quiet || !hold_q));
 
   // PACKET ARBITER
   // Every packet pushes its first header beat in the cycle it is picked, straight
@@ -377,8 +383,9 @@ module mo_tx
   assign cmd_turn = !tm_turn && !dout_turn && cmd_ok;
 
   assign pick_tm = idle && tm_turn && push_ready;
-  assign pick_dout = idle && dout_turn && (!seg_query ? push_ready : (seg_quiet || push_direct));
-  assign pick_cmd = idle && cmd_turn && push_direct;
+  assign pick_dout = idle && dout_turn
+                   && (!seg_query ? push_ready : (seg_quiet || (push_direct && !cmd_hold_i)));
+  assign pick_cmd = idle && cmd_turn && push_direct && !cmd_hold_i;
   assign park_release = pick_dout && seg_query;
 
   assign tm_req_ready_o = pick_tm;
