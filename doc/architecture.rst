@@ -491,6 +491,17 @@ shows error 0x20 and response 0x83. The builder reports a drop or a failure
 only while no command's last beat sits in the output register and the head is
 not being dropped, so the three sources of ``cmd_done`` never meet.
 
+Three cuts keep late control signals off wide paths of the transmit side:
+
+- The packet turns use a registered copy of ``cmd_hold``, and only the picks
+  see the live one, so the header and beat muxes do not wait for it. A rising
+  hold costs one idle cycle.
+- The RTT buffer offers a segment only when its offer register is empty, so
+  the transmit pick does not reach the buffer reader. The previous segment is
+  still streaming when it is taken, so no cycle is lost while data flows.
+- A local grant always passes through the grant queue, so its select stays
+  off the cursor adders.
+
 Write latency budget
 --------------------
 
