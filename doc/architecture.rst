@@ -491,6 +491,16 @@ shows error 0x20 and response 0x83. The builder reports a drop or a failure
 only while no command's last beat sits in the output register and the head is
 not being dropped, so the three sources of ``cmd_done`` never meet.
 
+The proofs of the RTT engine and the transmit builder take the local grant as
+one more grant. The segment proof (``seg_fetch``) lets it arrive next to the
+receive parser's grants and checks that every watched byte is still cut once
+and only inside a grant. The offer proof (``seg_offer``) counts a discard
+record as no offer. The transmit proof (``tx_bytes``) follows the bytes of a
+Query Request as those of a Data Out packet at offset 0 and proves that a
+dropped Query write sends none of them. All three hold by k-induction, and
+their covers reach a Query segment, a discard record, a Query Request data
+byte on the link and the beats of a dropped Query write.
+
 Three cuts keep late control signals off wide paths of the transmit side:
 
 - The packet turns use a registered copy of ``cmd_hold``, and only the picks
