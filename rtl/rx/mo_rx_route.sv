@@ -59,6 +59,7 @@ module mo_rx_route
   logic                         hdr_push;
   logic                         early;
   logic                         ending_answer;
+  logic                         ending_tm;
   logic                         go;
   logic                         pad_go;
   logic                         start_pad;
@@ -92,12 +93,15 @@ module mo_rx_route
   assign hdr_push = first && (cmd_i.route != RouteDrop);
   assign early = beat_i.last && !last_cur && !zero_cur && cmd_i.check_len;
   assign ending_answer = beat_i.last && cmd_i.answer;
+  assign ending_tm = beat_i.last && cmd_i.tm;
 
-  // An answer packet may not end while the previous answer is still held.
+  // An answer packet may not end while the previous answer is still held. A
+  // task management answer waits for it as well, because recovery must see the
+  // answers of one tag in link order.
   assign go = !pad_q && cmd_valid_i && beat_valid_i
            && (!hdr_push || hdr_ready_i)
            && (!route || out_ready_i)
-           && !(ending_answer && ans_hold_q);
+           && !((ending_answer || ending_tm) && ans_hold_q);
   assign pad_go = pad_q && out_ready_i;
 
   // An answer cut short is finished with zero beats, so the response buffer gets
@@ -236,6 +240,8 @@ module mo_rx_route
   assert property (go && first && cmd_i.check_len |-> cmd_i.total_beats >= 4);
   load_free_a :
   assert property (ans_load |-> !ans_hold_q);
+  tm_after_answer_a :
+  assert property (tm_done_o |-> !ans_hold_q);
   lasts_range_a :
   assert property (lasts_q <= 2'd2);
   lasts_taken_a :
