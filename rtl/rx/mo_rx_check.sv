@@ -413,7 +413,7 @@ module mo_rx_check
     end else if (rtt_q) begin
       check_body = 1'b1;
       err_on_tag = 1'b1;
-      if (row_q.dir != DirWrite) begin
+      if (row_q.dir != DirWrite || row_q.kind != DescScsi) begin
         err_code = ErrRxDir;
       end else if (count_zero_q) begin
         err_code = ErrRxZeroLength;
@@ -680,6 +680,8 @@ module mo_rx_check
   assert property (unclaim_valid_o |-> !claim_valid_o);
   grant_once_a :
   assert property (grant_valid_o |-> cmd_valid_o);
+  grant_scsi_write_a :
+  assert property (grant_valid_o |-> row_q.kind == DescScsi && row_q.dir == DirWrite);
   write_back_range_a :
   assert property (wb_now |-> 32'(len_q) <= 32'(row_q.remaining));
   tm_unchecked_a :
