@@ -397,7 +397,7 @@ module mo_rx_check
     end else if (din_q) begin
       check_body = 1'b1;
       err_on_tag = 1'b1;
-      if (row_q.dir != DirRead) begin
+      if (row_q.dir != DirRead || row_q.kind != DescScsi) begin
         err_code = ErrRxDir;
       end else if (seg_zero_q) begin
         err_code = ErrRxZeroLength;
@@ -682,6 +682,8 @@ module mo_rx_check
   assert property (grant_valid_o |-> cmd_valid_o);
   grant_scsi_write_a :
   assert property (grant_valid_o |-> row_q.kind == DescScsi && row_q.dir == DirWrite);
+  data_scsi_read_a :
+  assert property (trigger_fire && route == RouteData |-> row_q.kind == DescScsi && row_q.dir == DirRead);
   write_back_range_a :
   assert property (wb_now |-> 32'(len_q) <= 32'(row_q.remaining));
   tm_unchecked_a :
