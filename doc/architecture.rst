@@ -193,6 +193,74 @@ Vectors of one bit per tag pass between owners and readers: ``live``,
 ``answered`` and ``aborting`` from recovery, ``busy`` from the DMA, and
 ``grant_held`` from the receive parser.
 
+Receive parser
+--------------
+
+The receive parser takes one UPIU per packet from the link and runs it through
+three stages:
+
+- An input slice registers the link ready, so the stream is held only while
+  the slice is full.
+- The checks capture each header field on the beat that carries it, read the
+  tag's receive table row on the first beat and decide the packet on beat 2,
+  or on its last beat if it is shorter. A decision pushes one record into the
+  command buffer, and an RTT that passes also pushes one grant, in the same
+  cycle.
+- The router pairs each decision with its beats, which wait in an 8-entry beat
+  buffer while the header is checked. It hands Data In payload and whole answer
+  packets to the DMA, and it sends the answer, task management and error events
+  at the packet's last beat.
+
+Answer order
+~~~~~~~~~~~~
+
+An answer is released only after the DMA has taken the last beat of its
+response buffer hand-over, and until then it is held in the router. A later
+answer packet, a Task Management Response and a Reject of a Task Management
+Request all wait at their last beat while an answer is held. Recovery
+therefore sees the answers in link order, and a Response that comes before a
+successful Abort Task on the link completes its command with its own status.
+
+A packet behind a task management answer is not decided until three cycles
+after that answer leaves the router, by which time recovery has marked the
+tags that it settles. A Response that follows a successful abort on the link
+is then found to be late traffic.
+
+Buffers
+~~~~~~~
+
+Every buffer in the unit writes its free slot in every cycle, whether or not a
+push is made, so the write enables come from registers. The late readies of
+the router and the DMA then move only one-hot pointers and never fan out to
+the data flops. The beat and command buffers are read through their read
+pointer. The slices and the grant buffer keep an output register, because
+their data go to ports or to the header adders of the checks.
+
+Synthesis
+~~~~~~~~~
+
+Synthesis of the unit alone (``make synth-unit UNIT=rx``) at 600 MHz on the
+slow corner gives these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 17,963 (4,008 registers)
+   * - Worst slack between registers
+     - 62.2 ps
+   * - Worst slack from an input
+     - 246.8 ps
+   * - Failing endpoints
+     - 0
+   * - Margin by the layout estimate
+     - 25 ps
+
+In the whole-design run (``make synth``) no failing endpoint lies in the
+receive parser.
+
 Retire rule
 -----------
 
