@@ -121,8 +121,14 @@ module mo_fifo #(
       end
     end
 
+    // The free slot takes the input in every cycle, pushed or not, so the write
+    // enables come from registers and a late pop never fans out to the ring. A
+    // full ring means a full FIFO, so no push is lost to the full gate.
+    logic ring_full;
+    assign ring_full = (ring_count_q == CountWidth'(RingDepth));
+
     always_ff @(posedge clk_i) begin
-      if (ring_push) begin
+      if (!ring_full) begin
         ring_q[wr_ptr_q] <= in_data_i;
       end
     end
@@ -133,6 +139,8 @@ module mo_fifo #(
     ring_consistent_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      count_q == ring_count_q + CountWidth'(out_valid_q));
+    ring_push_free_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ring_push |-> !ring_full);
 `endif
   end
 
