@@ -61,13 +61,15 @@ module mo_rx
     output err_ev_t  err_o
 );
 
-  localparam int unsigned SliceDepth = 2;  // register slice with full throughput
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned GrantDepth = 3;
   localparam int unsigned GrantCountWidth = $clog2(Cfg.GrantsPerTag + 1);
 
   typedef logic [GrantCountWidth-1:0] grant_count_t;
+  typedef logic [$clog2(BeatDepth+1)-1:0] beat_count_t;
+  typedef logic [$clog2(CmdDepth+1)-1:0] cmd_count_t;
+  typedef logic [$clog2(GrantDepth+1)-1:0] grant_fill_t;
 
   // INPUT SLICE
   logic enable_q;
@@ -92,6 +94,13 @@ module mo_rx
   logic grant_push;
   logic grant_in_ready;
   grant_t grant_in;
+  // The beat buffer is sized for the check latency, and decisions push in their
+  // own cycle against ready, so no fill level steers anything.
+  // verilator lint_off UNUSEDSIGNAL
+  beat_count_t beat_count;
+  cmd_count_t cmd_count;
+  grant_fill_t grant_fill;
+  // verilator lint_on UNUSEDSIGNAL
 
   // TAG STATE
   grant_count_t [NumTags-1:0] grant_count;
@@ -132,9 +141,8 @@ module mo_rx
 
   assign link_rx_ready_o = in_ready && enable_q;
 
-  mo_rx_fifo #(
-      .data_t(rx_beat_t),
-      .Depth (SliceDepth)
+  mo_skid #(
+      .data_t(rx_beat_t)
   ) u_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -181,48 +189,52 @@ module mo_rx
 
   // BUFFERS
   // Beats wait here while their header is checked, about four cycles behind the tap.
-  mo_rx_fifo #(
+  mo_fifo #(
       .data_t(rx_beat_t),
-      .Depth (BeatDepth),
-      .OutReg(1'b0)
+      .Depth (BeatDepth)
   ) u_beat_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (tap_fire),
       .in_ready_o (beat_in_ready),
       .in_data_i  (tap_beat),
       .out_valid_o(beat_valid),
       .out_ready_i(beat_ready),
-      .out_data_o (beat)
+      .out_data_o (beat),
+      .count_o    (beat_count)
   );
 
-  mo_rx_fifo #(
+  mo_fifo #(
       .data_t(rx_cmd_t),
-      .Depth (CmdDepth),
-      .OutReg(1'b0)
+      .Depth (CmdDepth)
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (cmd_push),
       .in_ready_o (cmd_in_ready),
       .in_data_i  (cmd_in),
       .out_valid_o(cmd_valid),
       .out_ready_i(cmd_ready),
-      .out_data_o (cmd)
+      .out_data_o (cmd),
+      .count_o    (cmd_count)
   );
 
-  mo_rx_fifo #(
+  mo_fifo #(
       .data_t(grant_t),
       .Depth (GrantDepth)
   ) u_grant_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (grant_push),
       .in_ready_o (grant_in_ready),
       .in_data_i  (grant_in),
       .out_valid_o(grant_valid_o),
       .out_ready_i(grant_ready_i),
-      .out_data_o (grant_o)
+      .out_data_o (grant_o),
+      .count_o    (grant_fill)
   );
 
   // TAG STATE
@@ -273,9 +285,8 @@ module mo_rx
       .err_o           (route_err_ev)
   );
 
-  mo_rx_fifo #(
-      .data_t(din_hdr_t),
-      .Depth (SliceDepth)
+  mo_skid #(
+      .data_t(din_hdr_t)
   ) u_hdr_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -287,9 +298,8 @@ module mo_rx
       .out_data_o (din_hdr_o)
   );
 
-  mo_rx_fifo #(
-      .data_t(link_beat_t),
-      .Depth (SliceDepth)
+  mo_skid #(
+      .data_t(link_beat_t)
   ) u_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
