@@ -109,6 +109,8 @@ module mo_rx_check
 
   // Offset and length checks
   len_t                           check_len;
+  logic                           count_fits;  // RTT count within the bytes left
+  logic                           seg_fits;  // Data In length within the bytes left
   xfer_len_t                      len_q;
   logic                           off_match_q;
   logic                           len_ok_q;
@@ -234,8 +236,12 @@ module mo_rx_check
   // HEADER CAPTURE
   // The type is decoded on the first beat, so the decision reads single flags.
   // The length under check is selected on beat 2, and the compares against the
-  // table row get that cycle to themselves.
+  // table row get that cycle to themselves. Both lengths are compared and the
+  // type picks a result, so the widely loaded type flag does not wait in front
+  // of the compare.
   assign check_len = rtt_q ? in_hdr.word3 : seg_len_q;
+  assign count_fits = (in_hdr.word3[XferLenWidth-1:0] <= row.remaining);
+  assign seg_fits = (seg_len_q[XferLenWidth-1:0] <= row.remaining);
   assign type_known = (in_hdr.reserved0 == '0) && (in_hdr.upiu_type inside {
       UpiuDataIn, UpiuRtt, UpiuResponse, UpiuQueryResp, UpiuNopIn, UpiuReject, UpiuTmResp});
 
@@ -315,7 +321,7 @@ module mo_rx_check
           len_q <= check_len[XferLenWidth-1:0];
           off_match_q <= (in_hdr.word2 == LenWidth'(row.next_offset));
           len_ok_q      <= (check_len[LenWidth-1:XferLenWidth] == LenHighWidth'(0))
-                           && (check_len[XferLenWidth-1:0] <= row.remaining);
+                           && (rtt_q ? count_fits : seg_fits);
         end
         default: ;
       endcase
