@@ -64,12 +64,14 @@ module mo_rx
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned GrantDepth = 3;
+  localparam int unsigned OutDepth = 2;
   localparam int unsigned GrantCountWidth = $clog2(Cfg.GrantsPerTag + 1);
 
   typedef logic [GrantCountWidth-1:0] grant_count_t;
   typedef logic [$clog2(BeatDepth+1)-1:0] beat_count_t;
   typedef logic [$clog2(CmdDepth+1)-1:0] cmd_count_t;
   typedef logic [$clog2(GrantDepth+1)-1:0] grant_fill_t;
+  typedef logic [$clog2(OutDepth+1)-1:0] out_count_t;
 
   // INPUT SLICE
   logic enable_q;
@@ -100,6 +102,7 @@ module mo_rx
   beat_count_t beat_count;
   cmd_count_t cmd_count;
   grant_fill_t grant_fill;
+  out_count_t out_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // TAG STATE
@@ -298,17 +301,22 @@ module mo_rx
       .out_data_o (din_hdr_o)
   );
 
-  mo_skid #(
-      .data_t(link_beat_t)
+  // A two-entry FIFO rather than a skid slice, because its spare entry is
+  // written from registers and the DMA's late ready then loads only the output.
+  mo_fifo #(
+      .data_t(link_beat_t),
+      .Depth (OutDepth)
   ) u_out_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),
       .out_valid_o(din_beat_valid_o),
       .out_ready_i(din_beat_ready_i),
-      .out_data_o (din_beat_o)
+      .out_data_o (din_beat_o),
+      .count_o    (out_count)
   );
 
   assign out_last_taken = din_beat_valid_o && din_beat_ready_i && din_beat_o.last;
