@@ -229,12 +229,11 @@ is then found to be late traffic.
 Buffers
 ~~~~~~~
 
-Every buffer in the unit writes its free slot in every cycle, whether or not a
-push is made, so the write enables come from registers. The late readies of
-the router and the DMA then move only one-hot pointers and never fan out to
-the data flops. The beat and command buffers are read through their read
-pointer. The slices and the grant buffer keep an output register, because
-their data go to ports or to the header adders of the checks.
+The beat, command and grant buffers and the output slice toward the DMA are
+the shared FIFO. Its ring writes the free slot in every cycle, whether or not
+a push is made, so the late readies of the router, the RTT engine and the DMA
+move only the pointers and the output register, and never fan out to the
+ring.
 
 Synthesis
 ~~~~~~~~~
@@ -248,18 +247,18 @@ slow corner gives these figures:
    * - Figure
      - Value
    * - Cells
-     - 17,963 (4,008 registers)
+     - 17,821 (3,994 registers)
    * - Worst slack between registers
-     - 62.2 ps
+     - 124.2 ps
    * - Worst slack from an input
-     - 246.8 ps
+     - 245.4 ps
    * - Failing endpoints
      - 0
    * - Margin by the layout estimate
-     - 25 ps
+     - 67 ps
 
 In the whole-design run (``make synth``) no failing endpoint lies in the
-receive parser.
+receive parser, and none of its paths is among the 200 worst.
 
 Retire rule
 -----------
