@@ -373,6 +373,11 @@ module mo_dma_din
   end
 
   // WRITE BUFFER
+  // The row is registered before the buffer write, so the strobe decode and the
+  // lane shift end at flip-flops and not at the macro pins. A row takes its space
+  // when it is built and becomes readable after the write.
+  logic                         buf_write_q;
+  wr_beat_t                     buf_wdata_q;
   logic     [  BufPtrWidth-1:0] wr_ptr_q;
   logic     [  BufPtrWidth-1:0] rd_ptr_q;
   logic     [BufCountWidth-1:0] rows_avail_q;
@@ -385,6 +390,12 @@ module mo_dma_din
   assign buf_wdata.data = row_data;
   assign buf_wdata.strb = row_strb;
 
+  always_ff @(posedge clk_i) begin
+    if (row_write) begin
+      buf_wdata_q <= buf_wdata;
+    end
+  end
+
   mo_ram_2p #(
       .Width($bits(wr_beat_t)),
       .Depth(BufRows)
@@ -393,9 +404,9 @@ module mo_dma_din
       .rd_req_i (rd_issue),
       .rd_addr_i(rd_ptr_q),
       .rd_data_o(buf_rdata),
-      .wr_req_i (row_write),
+      .wr_req_i (buf_write_q),
       .wr_addr_i(wr_ptr_q),
-      .wr_data_i(buf_wdata)
+      .wr_data_i(buf_wdata_q)
   );
 
   assign rd_issue = (rows_avail_q != '0) && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
@@ -407,16 +418,18 @@ module mo_dma_din
       rows_free_q  <= BufCountWidth'(BufRows);
       rows_avail_q <= '0;
       rd_pending_q <= 1'b0;
+      buf_write_q  <= 1'b0;
     end else begin
       rd_pending_q <= rd_issue;
-      if (row_write) begin
+      buf_write_q  <= row_write;
+      if (buf_write_q) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (rd_issue) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       rows_free_q  <= rows_free_q - BufCountWidth'(row_write) + BufCountWidth'(rd_issue);
-      rows_avail_q <= rows_avail_q + BufCountWidth'(row_write) - BufCountWidth'(rd_issue);
+      rows_avail_q <= rows_avail_q + BufCountWidth'(buf_write_q) - BufCountWidth'(rd_issue);
     end
   end
 
@@ -480,7 +493,7 @@ module mo_dma_din
   cursor_window_a :
   assert property (pkt_ahead < PktIdxWidth'(4) || pkt_ahead > PktIdxWidth'(5));
   rows_range_a :
-  assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
+  assert property (32'(rows_free_q) + 32'(rows_avail_q) + 32'(buf_write_q) <= BufRows);
   w_fifo_room_a :
   assert property (rd_pending_q |-> w_in_ready);
   burst_rows_a :
