@@ -209,6 +209,9 @@ module mo_dma_list
   logic          work_first_q;
   logic          work_alloc_q;
   logic          work_carry_q;
+  logic   [15:0] work_mid_next_q;  // address bits 47:32 plus one
+  logic          work_mid_full_q;  // address bits 47:32 all ones
+  logic   [15:0] work_top_next_q;  // address bits 63:48 plus one
   logic   [ 2:0] fetch_beats;
   logic          fetch_fire;
   logic          noop_fire;
@@ -301,9 +304,14 @@ module mo_dma_list
           state_q <= StAddHigh;
         end
         StAddHigh: begin
-          work_addr_q[63:32] <= work_addr_q[63:32] + 32'(work_carry_q);
+          if (work_carry_q) begin
+            work_addr_q[47:32] <= work_mid_next_q;
+          end
+          if (work_carry_q && work_mid_full_q) begin
+            work_addr_q[63:48] <= work_top_next_q;
+          end
           work_group_q <= !work_group_q;
-          work_slot_q <= '0;
+          work_slot_q  <= '0;
           work_first_q <= 1'b0;
           // At allocation both groups are read, the second one right after the first.
           if (work_alloc_q && work_first_q && work_left_q != '0) begin
@@ -319,6 +327,21 @@ module mo_dma_list
           state_q <= StIdle;
         end
       endcase
+    end
+  end
+
+  // UPPER ADDRESS
+  // The upper half of the line address is incremented in two 16-bit parts from
+  // flip-flops. They are formed in StAddLow, while bits 63:32 stay still.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_mid_next_q <= '0;
+      work_mid_full_q <= 1'b0;
+      work_top_next_q <= '0;
+    end else if (state_q == StAddLow) begin
+      work_mid_next_q <= work_addr_q[47:32] + 16'd1;
+      work_mid_full_q <= &work_addr_q[47:32];
+      work_top_next_q <= work_addr_q[63:48] + 16'd1;
     end
   end
 
