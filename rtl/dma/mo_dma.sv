@@ -146,6 +146,7 @@ module mo_dma
   logic                                          din_cut;
   len_t                                          din_cut_left;
   logic                                          din_skip_valid;
+  logic        [NumTags-1:0]                     din_walk;
   tag_t                                          din_skip_tag;
   logic                                          dout_creq_valid;
   logic                                          dout_creq_ready;
@@ -156,6 +157,7 @@ module mo_dma
   tag_t                                          dout_made_tag;
   logic                                          dout_done_valid;
   tag_t                                          dout_done_tag;
+  logic        [NumTags-1:0]                     dout_walk;
   // verilator lint_on UNUSEDSIGNAL
   logic                                          dout_chunk_valid;
   logic                                          dout_chunk_ready;
@@ -302,7 +304,8 @@ module mo_dma
       .made_valid_o (din_made_valid),
       .made_tag_o   (din_made_tag),
       .done_valid_o (din_done_valid),
-      .done_tag_o   (din_done_tag)
+      .done_tag_o   (din_done_tag),
+      .walk_o       (din_walk)
   );
 
   mo_dma_din #(
@@ -370,7 +373,8 @@ module mo_dma
       .made_valid_o (dout_made_valid),
       .made_tag_o   (dout_made_tag),
       .done_valid_o (dout_done_valid),
-      .done_tag_o   (dout_done_tag)
+      .done_tag_o   (dout_done_tag),
+      .walk_o       (dout_walk)
   );
 
   mo_dma_dout #(
@@ -551,7 +555,7 @@ module mo_dma
   end
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_busy
-    assign busy_o[t] = (busy_q[t] != '0) || list_pending[t];
+    assign busy_o[t] = (busy_q[t] != '0) || list_pending[t] || din_walk[t];
   end
 
   // ASSERTIONS

@@ -54,7 +54,10 @@ module mo_dma_cursor
     output logic made_valid_o,
     output tag_t made_tag_o,
     output logic done_valid_o,
-    output tag_t done_tag_o
+    output tag_t done_tag_o,
+
+    // Tags with bytes of a cut request still to pass over
+    output logic [NumTags-1:0] walk_o
 );
 
   localparam int unsigned RespWidth = RespBuf ? (AddrWidth + 16) : 1;
@@ -83,6 +86,8 @@ module mo_dma_cursor
     StWrite
   } state_e;
 
+  state_e  state_q;
+
   // STATIC FIELDS
   static_t static_wdata;
   // The response field is a placeholder bit when there is no response buffer.
@@ -106,13 +111,36 @@ module mo_dma_cursor
     assign resp_len = '0;
   end
 
+  // REQUEST LOAD
+  // A background walk takes the cursor when no request waits, or after a hit
+  // has waited behind three requests.
+  logic        walk_hit;
+  tag_t        walk_tag;
+  logic        walk_starved;
+  logic        walk_start;
+  logic        load_fire;
+  cursor_req_t load_req;
+
+  assign req_ready_o = (state_q == StIdle) && !(walk_hit && walk_starved);
+  assign walk_start  = (state_q == StIdle) && walk_hit && (walk_starved || !req_valid_i);
+  assign load_fire   = (req_valid_i && req_ready_o) || walk_start;
+
+  always_comb begin
+    load_req = req_i;
+    if (walk_start) begin
+      load_req.tag    = walk_tag;
+      load_req.length = '0;
+      load_req.resp   = 1'b0;
+    end
+  end
+
   mo_ram_2p #(
       .Width($bits(static_t)),
       .Depth(NumTags)
   ) u_static_ram (
       .clk_i    (clk_i),
-      .rd_req_i (req_valid_i && req_ready_o),
-      .rd_addr_i(TagIdxWidth'(req_i.tag)),
+      .rd_req_i (load_fire),
+      .rd_addr_i(TagIdxWidth'(load_req.tag)),
       .rd_data_o(static_rdata),
       .wr_req_i (alloc_valid_i),
       .wr_addr_i(TagIdxWidth'(alloc_i.tag)),
@@ -120,7 +148,6 @@ module mo_dma_cursor
   );
 
   // CURSOR TABLE
-  state_e                    state_q;
   cursor_t                   cursor_rdata;
   cursor_t                   cursor_wdata;
   logic                      cursor_wr;
@@ -133,8 +160,8 @@ module mo_dma_cursor
       .Depth(NumTags)
   ) u_cursor_ram (
       .clk_i    (clk_i),
-      .rd_req_i (req_valid_i && req_ready_o),
-      .rd_addr_i(TagIdxWidth'(req_i.tag)),
+      .rd_req_i (load_fire),
+      .rd_addr_i(TagIdxWidth'(load_req.tag)),
       .rd_data_o(cursor_rdata),
       .wr_req_i (cursor_wr),
       .wr_addr_i(TagIdxWidth'(req_q.tag)),
@@ -172,6 +199,8 @@ module mo_dma_cursor
   logic             carry_q;
   logic             drop_q;
   logic             entry_err_q;
+  logic             walk_req_q;  // the request is a background walk
+  logic             progress_q;  // the walk has stepped since it was loaded
 
   logic             tag_dead;
   logic             past_end;
@@ -189,14 +218,22 @@ module mo_dma_cursor
   len_t             need;
   logic             out_free;
   logic       [8:0] low_sum;
+  logic             group_wait;
+  logic             walk_yield;
 
   // A cut request leaves its unsent bytes to the tag's next request, which passes
   // over them first. The receive stream then never waits for a long list walk.
-  assign walking     = RespBuf && walk_on_q;
-  assign need        = walking ? walk_left_q : req_left_q;
-  assign tag_dead    = dead_i[TagIdxWidth'(req_q.tag)];
-  assign past_end    = (left_q == '0) && (index_q >= end_q);
+  assign walking = RespBuf && walk_on_q;
+  assign need = walking ? walk_left_q : req_left_q;
+  assign tag_dead = dead_i[TagIdxWidth'(req_q.tag)];
+  assign past_end = (left_q == '0) && (index_q >= end_q);
   assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
+
+  // A background walk hands the cursor back to a waiting request once it has
+  // stepped, or at once while its entries are still being read.
+  assign group_wait = (left_q == '0) && !past_end && !group_ready;
+  assign walk_yield = (state_q == StRun) && walk_req_q && walking && !tag_dead && req_valid_i
+                    && (progress_q || group_wait);
 
   // Chunk length is the least of line room, entry left and request left, all
   // capped at 256 so the compares stay nine bits wide. The candidate sums are
@@ -246,7 +283,7 @@ module mo_dma_cursor
 
   assign out_free = !chunk_valid_q || chunk_ready_i;
   assign run_cut = (state_q == StRun) && cut_i && cut_fit_q && !walking && (req_left_q != '0);
-  assign run_walk = (state_q == StRun) && walking && !tag_dead && (left_q != '0);
+  assign run_walk = (state_q == StRun) && walking && !tag_dead && !walk_yield && (left_q != '0);
   assign run_drop  = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
                    && (tag_dead || (past_end && (silent_q || entry_err_q)));
   assign run_chunk = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
@@ -281,9 +318,8 @@ module mo_dma_cursor
   logic entry_zero;
   logic last_of_group;
 
-  assign req_ready_o = state_q == StIdle;
   assign ent_req_o     = (state_q == StRun) && (need != '0) && !tag_dead && !run_cut
-                       && (left_q == '0) && !past_end && group_ready;
+                       && !walk_yield && (left_q == '0) && !past_end && group_ready;
   assign ent_addr_o = {TagIdxWidth'(req_q.tag), index_q[SlotIdxWidth-1:0]};
   assign entry_fire = ent_req_o && ent_gnt_i;
   assign entry_zero = ent_data_i.len == '0;
@@ -308,7 +344,7 @@ module mo_dma_cursor
   assign cursor_wdata.index = index_q;
   assign cursor_wdata.addr = addr_q;
   assign cursor_wdata.left = left_q;
-  assign done_valid_o = state_q == StWrite;
+  assign done_valid_o = (state_q == StWrite) && !walk_req_q;
   assign done_tag_o = req_q.tag;
 
   // The cut compare is registered. The request only shrinks while it runs, so a
@@ -352,16 +388,20 @@ module mo_dma_cursor
       addr_high_next_q <= '0;
       drop_q           <= 1'b0;
       entry_err_q      <= 1'b0;
+      walk_req_q       <= 1'b0;
+      progress_q       <= 1'b0;
     end else begin
       case (state_q)
         StIdle: begin
-          if (req_valid_i) begin
-            req_q       <= req_i;
-            fresh_hit_q <= fresh_q[TagIdxWidth'(req_i.tag)];
+          if (load_fire) begin
+            req_q       <= load_req;
+            walk_req_q  <= walk_start;
+            fresh_hit_q <= fresh_q[TagIdxWidth'(load_req.tag)];
             state_q     <= StLoad;
           end
         end
         StLoad: begin
+          progress_q  <= 1'b0;
           req_left_q  <= req_q.length;
           walk_left_q <= '0;
           walk_on_q   <= 1'b0;
@@ -402,6 +442,11 @@ module mo_dma_cursor
             state_q <= StWrite;
           end else if (!tag_dead && past_end && !silent_q && !entry_err_q) begin
             state_q <= StError;
+          end else if (walk_yield) begin
+            defer_q     <= walk_left_q;
+            walk_left_q <= '0;
+            walk_on_q   <= 1'b0;
+            state_q     <= StWrite;
           end else if (run_drop || run_chunk || run_walk) begin
             len_q <= run_drop ? drop_len : chunk_len;
             drop_q <= run_drop;
@@ -416,9 +461,11 @@ module mo_dma_cursor
             if (!run_walk) begin
               first_q <= 1'b0;
             end
+            progress_q <= 1'b1;
             state_q <= StUpdate;
           end else if (entry_fire) begin
-            state_q <= StEntry;
+            progress_q <= 1'b1;
+            state_q    <= StEntry;
           end
         end
         StUpdate: begin
@@ -472,6 +519,75 @@ module mo_dma_cursor
     end
   end
 
+  // BACKGROUND WALK
+  // Bytes that a cut request never received are passed over by the tag's next
+  // request. A tag whose list would otherwise never be walked there gets a walk
+  // of its own, so a list fault under the missing bytes is still reported. The
+  // tag stays busy until the walk ends.
+  if (RespBuf) begin : gen_walk
+    logic [    NumTags-1:0] pending_q;
+    logic [TagIdxWidth-1:0] scan_q;
+    logic                   hit_q;
+    logic [TagIdxWidth-1:0] hit_tag_q;
+    logic [            1:0] starve_q;
+    logic                   clear_write;
+    logic                   clear_alloc;
+    logic                   hit_cleared;
+    logic                   scan_cleared;
+
+    // A pending bit mirrors a nonzero skip in the cursor table.
+    assign clear_write = cursor_wr && (defer_q == '0);
+    assign clear_alloc = alloc_valid_i;
+    assign hit_cleared = (clear_write && TagIdxWidth'(req_q.tag) == hit_tag_q)
+                       || (clear_alloc && TagIdxWidth'(alloc_i.tag) == hit_tag_q);
+    assign scan_cleared = (clear_write && TagIdxWidth'(req_q.tag) == scan_q)
+                        || (clear_alloc && TagIdxWidth'(alloc_i.tag) == scan_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q <= '0;
+      end else begin
+        if (cursor_wr) begin
+          pending_q[TagIdxWidth'(req_q.tag)] <= defer_q != '0;
+        end
+        if (clear_alloc) begin
+          pending_q[TagIdxWidth'(alloc_i.tag)] <= 1'b0;
+        end
+      end
+    end
+
+    // One tag is looked at per cycle, and a hit is held until its walk starts.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        scan_q    <= '0;
+        hit_q     <= 1'b0;
+        hit_tag_q <= '0;
+        starve_q  <= '0;
+      end else begin
+        if (!hit_q || walk_start || hit_cleared) begin
+          hit_q     <= pending_q[scan_q] && !scan_cleared;
+          hit_tag_q <= scan_q;
+          scan_q    <= (32'(scan_q) == NumTags - 1) ? '0 : scan_q + 1'b1;
+        end
+        if (!hit_q || walk_start) begin
+          starve_q <= '0;
+        end else if (req_valid_i && req_ready_o && starve_q != 2'd3) begin
+          starve_q <= starve_q + 1'b1;
+        end
+      end
+    end
+
+    assign walk_hit     = hit_q;
+    assign walk_tag     = tag_t'(hit_tag_q);
+    assign walk_starved = starve_q == 2'd3;
+    assign walk_o       = pending_q;
+  end else begin : gen_no_walk
+    assign walk_hit     = 1'b0;
+    assign walk_tag     = '0;
+    assign walk_starved = 1'b0;
+    assign walk_o       = '0;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
@@ -491,6 +607,10 @@ module mo_dma_cursor
   assert property (walk_on_q == (walk_left_q != '0));
   one_step_a :
   assert property ($onehot0({run_drop, run_chunk, run_walk, run_cut}));
+  walk_quiet_a :
+  assert property (walk_req_q && state_q != StIdle |-> !run_chunk && !run_drop && !run_cut);
+  walk_or_request_a :
+  assert property (!(walk_start && req_valid_i && req_ready_o));
 `endif
 
 endmodule

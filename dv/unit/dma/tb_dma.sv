@@ -990,9 +990,7 @@ module tb_dma;
         int sent = -1;
         if (n > length - off) n = length - off;
         if (n > 8 && $urandom_range(99) < cut_pct) sent = 8 * $urandom_range((n - 1) / 8, 1);
-        // A list or write fault may lie in bytes that never came. A list fault is
-        // then found only if a later packet of the tag walks past it.
-        if (sent >= 0 && c.first_bad >= off + sent && c.first_bad < off + n) maybe_err = 1;
+        // A write fault may lie in bytes that never came, and is then never met.
         if (sent >= 0 && fault == FaultDataAxi) maybe_err = 1;
         send_din(tag, DinData, off, n, c, fault != FaultListAxi, sent);
         sent_hdrs++;
@@ -1338,6 +1336,91 @@ module tb_dma;
     free_tags.push_back(tag_b);
   endtask
 
+  // A read's last packet is cut short above a list fault, so no later packet of
+  // the tag passes over the missing bytes. The fault must still be reported, once
+  // and before busy falls, while another read streams short packets.
+  task automatic cut_list_probe();
+    int tag_b;
+    int done_before;
+    tag_b = free_tags.pop_front();
+    done_before = cmds_done;
+    cmds_target += 1;
+    din_gap_pct = 0;
+    fork
+      run_command(tag_b, 1, 131072, FaultNone, 1, 600, 1'b0);
+    join_none
+    for (int variant = 0; variant < 8; variant++) begin
+      cmd_t c = new;
+      alloc_t a;
+      int tag;
+      int go_before;
+      int err_before;
+      int hdrs;
+      int fault;
+      int length;
+      int first_len;
+      int pkts;
+      tag = free_tags.pop_front();
+      go_before = go_count[tag];
+      err_before = tag_err_count[tag];
+      hdrs = hdr_count[tag];
+      fault = (variant % 2 == 0) ? FaultShortList : FaultZeroEntry;
+      length = 2048 * (variant + 1);
+      make_cmd(c, tag, 1, length, fault, variant / 4);
+      while (c.first_bad < 16 || c.first_bad >= length) begin
+        make_cmd(c, tag, 1, length, fault, variant / 4);
+      end
+      a = '0;
+      a.tag = tag_t'(tag);
+      a.kind = DescScsi;
+      a.dir = DirRead;
+      a.exp_len = len_t'(length);
+      a.list_addr = c.list_addr;
+      a.list_count = 16'(c.entry_len.size());
+      tag_live[tag] = 1;
+      alloc_q.push_back(a);
+      while (go_count[tag] == go_before) @(posedge clk);
+
+      // Variants 2, 3, 6 and 7 send a whole first packet below the fault.
+      first_len = (variant % 4 >= 2) ? 8 * (c.first_bad / 16) : 0;
+      pkts = 1;
+      if (first_len != 0) begin
+        send_din(tag, DinData, 0, first_len, c, 1'b1);
+        pkts++;
+      end
+      send_din(tag, DinData, first_len, length - first_len, c, 1'b1, 8);
+      while (hdr_count[tag] != hdrs + pkts) @(posedge clk);
+      @(posedge clk);
+      while (busy[tag]) @(posedge clk);
+
+      if (tag_err_count[tag] != err_before + 1) begin
+        fail($sformatf(
+             "cut list probe %0d: tag %0d has %0d tag errors, expected one",
+             variant,
+             tag,
+             tag_err_count[tag] - err_before
+             ));
+      end else if (tag_err_code[tag] != ErrListEntry) begin
+        fail($sformatf(
+             "cut list probe %0d: error code %h, expected %h",
+             variant,
+             tag_err_code[tag],
+             ErrListEntry
+             ));
+      end
+      for (int i = 0; i < first_len + 8; i++) begin
+        if (mem_byte(c.host[i]) != expect_mem[c.host[i]]) begin
+          fail($sformatf("cut list probe %0d: offset %0d not written", variant, i));
+          break;
+        end
+      end
+      tag_live[tag] = 0;
+      free_tags.push_back(tag);
+    end
+    while (cmds_done == done_before) @(posedge clk);
+    $display("[%0d] cut list probe: 8 faults under missing bytes reported", cycle);
+  endtask
+
   task automatic default_settings();
     lat_min = 20;
     lat_max = 200;
@@ -1389,6 +1472,11 @@ module tb_dma;
       default_settings();
       cut_pct = 30;
       random_phase("cut Data In", 150, 24, 4, 20000, 4000, 10);
+    end else if (test_name == "dma_cut_list") begin
+      cut_list_probe();
+      default_settings();
+      cut_pct = 40;
+      random_phase("cut Data In over list faults", 150, 24, 1, 12000, 3000, 40);
     end else if (test_name == "dma_perf") begin
       latency_probe();
       perf_reads("reads, 4 KiB entries at odd alignment", 32, 3, 5.0);
