@@ -122,12 +122,12 @@ module mo_dma_din
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      bound_active_q;
   logic                      notice_q;  // a cut waits for the cursor to stop its request
+  logic                      room_q;  // the hold register has room for a whole beat
 
   // A second cut waits while the first one is still being handed over.
   assign beat_bytes = in_last_q ? 4'(in_left_q[3:0]) : 4'(BeatBytes);
   assign cut_beat = din_beat_i.last && !in_last_q;
-  assign din_beat_ready_o = in_active_q && (32'(hold_count_q) <= HoldBytes - BeatBytes)
-                          && !(cut_beat && (bound_active_q || notice_q));
+  assign din_beat_ready_o = in_active_q && room_q && !(cut_beat && (bound_active_q || notice_q));
   assign beat_fire = din_beat_valid_i && din_beat_ready_o;
   assign cut_fire = beat_fire && cut_beat;
   assign packet_end = beat_fire && (in_last_q || din_beat_i.last);
@@ -362,13 +362,16 @@ module mo_dma_din
     end
   end
 
-  // The row check is compared a cycle ahead from the next count and row size,
-  // because row_fire steers every bit of the hold register.
+  // The row check and the beat room are compared a cycle ahead from the next
+  // count. The row check would otherwise steer every bit of the hold register,
+  // and the room check the header queues behind the beat ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_enough_q <= 1'b1;
+      room_q        <= 1'b1;
     end else begin
       hold_enough_q <= count_next >= HoldCountWidth'(row_bytes_next);
+      room_q        <= 32'(count_next) <= HoldBytes - BeatBytes;
     end
   end
 
@@ -478,6 +481,8 @@ module mo_dma_din
   endclocking
   default disable iff (!rst_ni); hold_range_a :
   assert property (32'(hold_count_q) <= HoldBytes);
+  room_a :
+  assert property (room_q == (32'(hold_count_q) <= HoldBytes - BeatBytes));
   hold_enough_a :
   assert property (ck_valid_q |-> hold_enough_q == (hold_count_q >= HoldCountWidth'(row_bytes_q)));
   beat_last_a :
