@@ -233,27 +233,33 @@ module mo_dma_axi_wr
   // W OUTPUT SLOTS
   // Two slots with their own pointers stand in for a skid buffer, so the port's
   // ready only moves the read side and never fans out to the data registers.
-  axi_w_t       w_slot_q   [2];
-  logic   [1:0] w_full_q;
-  logic         w_wr_sel_q;
-  logic         w_rd_sel_q;
-  logic         w_push;
-  logic         w_pop;
+  wr_beat_t       w_slot_q   [2];
+  logic     [1:0] w_last_q;
+  logic     [1:0] w_full_q;
+  logic           w_wr_sel_q;
+  logic           w_rd_sel_q;
+  logic           w_push;
+  logic           w_pop;
 
   assign w_in_ready = !w_full_q[w_wr_sel_q];
   assign w_push     = w_in_valid && w_in_ready;
   assign w_valid_o  = w_full_q[w_rd_sel_q];
-  assign w_o        = w_slot_q[w_rd_sel_q];
+  assign w_o.data   = w_slot_q[w_rd_sel_q].data;
+  assign w_o.strb   = w_slot_q[w_rd_sel_q].strb;
+  assign w_o.last   = w_last_q[w_rd_sel_q];
   assign w_pop      = w_valid_o && w_ready_i;
 
+  // The last flags are reset, because the port shows them before the first beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_full_q   <= '0;
+      w_last_q   <= '0;
       w_wr_sel_q <= 1'b0;
       w_rd_sel_q <= 1'b0;
     end else begin
       if (w_push) begin
         w_full_q[w_wr_sel_q] <= 1'b1;
+        w_last_q[w_wr_sel_q] <= w_in.last;
         w_wr_sel_q           <= !w_wr_sel_q;
       end
       if (w_pop) begin
@@ -265,7 +271,8 @@ module mo_dma_axi_wr
 
   always_ff @(posedge clk_i) begin
     if (w_push) begin
-      w_slot_q[w_wr_sel_q] <= w_in;
+      w_slot_q[w_wr_sel_q].data <= w_in.data;
+      w_slot_q[w_wr_sel_q].strb <= w_in.strb;
     end
   end
 
