@@ -61,6 +61,7 @@ module mo_dma_cursor
 );
 
   localparam int unsigned RespWidth = RespBuf ? (AddrWidth + 16) : 1;
+  localparam int unsigned SkipWidth = RespBuf ? LenWidth : 1;  // only Data In requests are cut
 
   typedef struct packed {
     list_idx_t list_end;  // one past the last entry
@@ -69,10 +70,10 @@ module mo_dma_cursor
   } static_t;
 
   typedef struct packed {
-    len_t      skip;   // bytes to pass over before the next request
-    list_idx_t index;
-    addr_t     addr;
-    len_t      left;
+    logic [SkipWidth-1:0] skip;   // bytes to pass over before the next request
+    list_idx_t            index;
+    addr_t                addr;
+    len_t                 left;
   } cursor_t;
 
   typedef enum logic [2:0] {
@@ -189,7 +190,10 @@ module mo_dma_cursor
   len_t             left_q;  // bytes left in the current entry
   len_t             req_left_q;  // bytes left in the request
   len_t             walk_left_q;  // bytes still to pass over without output
+  // The Data Out table keeps a placeholder bit of it, because those requests are never cut.
+  // verilator lint_off UNUSEDSIGNAL
   len_t             defer_q;  // bytes of a cut request to pass over next time
+  // verilator lint_on UNUSEDSIGNAL
   logic             walk_q;  // the step in StUpdate was a pass-over
   logic             walk_on_q;  // walk_left_q is not zero
   logic             cut_fit_q;  // no more than the missing bytes are left
@@ -340,7 +344,7 @@ module mo_dma_cursor
   assign dead_tag_o = req_q.tag;
 
   assign cursor_wr = (state_q == StWrite) && !req_q.resp;
-  assign cursor_wdata.skip = defer_q;
+  assign cursor_wdata.skip = SkipWidth'(defer_q);
   assign cursor_wdata.index = index_q;
   assign cursor_wdata.addr = addr_q;
   assign cursor_wdata.left = left_q;
@@ -426,7 +430,7 @@ module mo_dma_cursor
             index_q     <= cursor_rdata.index;
             end_q       <= static_rdata.list_end;
             silent_q    <= 1'b0;
-            walk_left_q <= cursor_rdata.skip;
+            walk_left_q <= LenWidth'(cursor_rdata.skip);
             walk_on_q   <= cursor_rdata.skip != '0;
           end
           state_q <= StRun;
