@@ -148,6 +148,9 @@ module mo_dma_dout
     end
   end
 
+  logic  fifo_valid;
+  logic  fifo_pop;
+  plan_t fifo_head;
   logic  plan_valid;
   logic  plan_pop;
   plan_t plan_head;
@@ -162,11 +165,38 @@ module mo_dma_dout
       .in_valid_i (plan_push),
       .in_ready_o (plan_ready),
       .in_data_i  (plan_in),
-      .out_valid_o(plan_valid),
-      .out_ready_i(plan_pop),
-      .out_data_o (plan_head),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_pop),
+      .out_data_o (fifo_head),
       .count_o    (plan_count)
   );
+
+  // NEXT PLAN
+  // The queue fills a register of its own, whose pop is a flip-flop, so the chunk
+  // end of the pick loads only the pick registers and never the queue. A chunk of
+  // one row right after another waits a cycle for it.
+  logic  next_valid_q;
+  plan_t next_q;
+
+  assign fifo_pop   = !next_valid_q;
+  assign plan_valid = next_valid_q;
+  assign plan_head  = next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else if (!next_valid_q) begin
+      next_valid_q <= fifo_valid;
+    end else if (plan_pop) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!next_valid_q) begin
+      next_q <= fifo_head;
+    end
+  end
 
   // ROW FLAGS
   logic      [ ReadBufRows-1:0] row_valid_q;
@@ -228,13 +258,30 @@ module mo_dma_dout
   logic                          land_hit;
   logic                          land_take;
 
+  // ROW LOOKUP AHEAD
+  // The flags of the row the pick waits for are looked up a cycle ahead, for each
+  // row it can move to, so the pick and the plan queue pop start from flip-flops.
+  // A beat never lands on the row that a pick clears, so the next flags of every
+  // candidate are known without the pick. The one exception is a next chunk that
+  // is a drop or not there, whose row can be the one being cleared. Its flags
+  // are never read, and the next load looks them up again.
+  logic                          row_hit_q;  // row_valid_q of rd_row_q
+  logic                          row_hit_err_q;  // row_err_q of rd_row_q
+  read_row_t                     step_row;
+  logic                          stay_valid;
+  logic                          stay_err;
+  logic                          step_valid;
+  logic                          step_err;
+  logic                          base_valid;
+  logic                          base_err;
+
   assign rd_row = rd_row_q;
   assign land_hit = data_beat_valid_i && (data_beat_i.row == rd_row_q);
   assign pick_lane = (cur_row_q == '0) ? cur_q.lane : '0;
   assign pick_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane};
   assign pick_bytes = ({4'b0, pick_room} < cur_left_q) ? pick_room : (LaneWidth + 1)'(cur_left_q);
-  assign pick_ready = cur_valid_q && (cur_q.drop || row_valid_q[rd_row] || land_hit);
-  assign pick_err = !cur_q.drop && (row_valid_q[rd_row] ? row_err_q[rd_row] : data_beat_i.err);
+  assign pick_ready = cur_valid_q && (cur_q.drop || row_hit_q || land_hit);
+  assign pick_err = !cur_q.drop && (row_hit_q ? row_hit_err_q : data_beat_i.err);
   assign pick_new_req = cur_q.first && (cur_row_q == '0);
 
   // A new request starts only once the old one has left the packer, so beats
@@ -244,8 +291,8 @@ module mo_dma_dout
   assign pick_fire = pick_ready && pick_gate && (!pick_report || err_ready_i);
   assign pick_chunk_end = pick_fire && (cur_left_q == chunk_len_t'(pick_bytes));
   assign plan_pop = !cur_valid_q || pick_chunk_end;
-  assign land_take = pick_fire && !cur_q.drop && !row_valid_q[rd_row];
-  assign rd_req = pick_fire && !cur_q.drop && row_valid_q[rd_row];
+  assign land_take = pick_fire && !cur_q.drop && !row_hit_q;
+  assign rd_req = pick_fire && !cur_q.drop && row_hit_q;
   assign rows_back = pick_fire && !cur_q.drop;
 
   assign err_valid_o = pick_ready && pick_gate && pick_report;
@@ -272,6 +319,33 @@ module mo_dma_dout
       cur_row_q  <= cur_row_q + 1'b1;
       rd_row_q   <= rd_row_q + 1'b1;
       cur_left_q <= cur_left_q - chunk_len_t'(pick_bytes);
+    end
+  end
+
+  assign step_row = rd_row_q + 1'b1;
+  assign stay_valid = row_valid_q[rd_row_q] || land_hit;
+  assign stay_err = land_hit ? data_beat_i.err : row_err_q[rd_row_q];
+  assign step_valid = row_valid_q[step_row] || (data_beat_valid_i && data_beat_i.row == step_row);
+  assign step_err = (data_beat_valid_i && data_beat_i.row == step_row) ? data_beat_i.err
+                                                                       : row_err_q[step_row];
+  assign base_valid = row_valid_q[plan_head.base]
+                    || (data_beat_valid_i && data_beat_i.row == plan_head.base);
+  assign base_err = (data_beat_valid_i && data_beat_i.row == plan_head.base) ? data_beat_i.err
+                                                                             : row_err_q[plan_head.base];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_hit_q     <= 1'b0;
+      row_hit_err_q <= 1'b0;
+    end else if (plan_pop) begin
+      row_hit_q     <= base_valid;
+      row_hit_err_q <= base_err;
+    end else if (pick_fire) begin
+      row_hit_q     <= step_valid;
+      row_hit_err_q <= step_err;
+    end else begin
+      row_hit_q     <= stay_valid;
+      row_hit_err_q <= stay_err;
     end
   end
 
@@ -429,6 +503,12 @@ module mo_dma_dout
   assert property (32'(free_rows_q) <= ReadBufRows);
   land_free_row_a :
   assert property (data_beat_valid_i |-> !row_valid_q[data_beat_i.row]);
+  row_hit_a :
+  assert property (cur_valid_q && !cur_q.drop |-> row_hit_q == row_valid_q[rd_row_q]);
+  row_hit_err_a :
+  assert property (cur_valid_q && !cur_q.drop && row_hit_q |-> row_hit_err_q == row_err_q[rd_row_q]);
+  row_pick_clear_a :
+  assert property (rd_req |-> !data_beat_valid_i || data_beat_i.row != rd_row_q);
   tail_nonempty_a :
   assert property (tail_q |-> hold_count_q != '0);
   chunk_rows_a :
