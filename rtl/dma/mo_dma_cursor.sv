@@ -223,6 +223,7 @@ module mo_dma_cursor
   logic             out_free;
   logic       [8:0] low_sum;
   logic             group_wait;
+  logic             walk_stepped;
   logic             walk_yield;
 
   // A cut request leaves its unsent bytes to the tag's next request, which passes
@@ -234,10 +235,15 @@ module mo_dma_cursor
   assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
 
   // A background walk hands the cursor back to a waiting request once it has
-  // stepped, or at once while its entries are still being read.
+  // stepped, or at once while its entries are still being read. The entry read
+  // and the walk step are masked by the first case only, because the second
+  // excludes both, which keeps the group lookup off the entry read.
   assign group_wait = (left_q == '0) && !past_end && !group_ready;
-  assign walk_yield = (state_q == StRun) && walk_req_q && walking && !tag_dead && req_valid_i
-                    && (progress_q || group_wait);
+  assign walk_stepped = (state_q == StRun) && walk_req_q && walking && !tag_dead && req_valid_i
+                      && progress_q;
+  assign walk_yield   = walk_stepped
+                      || ((state_q == StRun) && walk_req_q && walking && !tag_dead && req_valid_i
+                          && group_wait);
 
   // Chunk length is the least of line room, entry left and request left, all
   // capped at 256 so the compares stay nine bits wide. The candidate sums are
@@ -287,7 +293,7 @@ module mo_dma_cursor
 
   assign out_free = !chunk_valid_q || chunk_ready_i;
   assign run_cut = (state_q == StRun) && cut_i && cut_fit_q && !walking && (req_left_q != '0);
-  assign run_walk = (state_q == StRun) && walking && !tag_dead && !walk_yield && (left_q != '0);
+  assign run_walk = (state_q == StRun) && walking && !tag_dead && !walk_stepped && (left_q != '0);
   assign run_drop  = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
                    && (tag_dead || (past_end && (silent_q || entry_err_q)));
   assign run_chunk = (state_q == StRun) && !walking && !run_cut && (req_left_q != '0) && out_free
@@ -323,7 +329,7 @@ module mo_dma_cursor
   logic last_of_group;
 
   assign ent_req_o     = (state_q == StRun) && (need != '0) && !tag_dead && !run_cut
-                       && !walk_yield && (left_q == '0) && !past_end && group_ready;
+                       && !walk_stepped && (left_q == '0) && !past_end && group_ready;
   assign ent_addr_o = {TagIdxWidth'(req_q.tag), index_q[SlotIdxWidth-1:0]};
   assign entry_fire = ent_req_o && ent_gnt_i;
   assign entry_zero = ent_data_i.len == '0;
@@ -362,12 +368,15 @@ module mo_dma_cursor
   end
 
   // UPPER ADDRESS
-  // The address above the 256-byte line is incremented in two parts.
+  // The address above the 256-byte line is incremented in three parts.
   localparam int unsigned AddrSplit = 32;
+  localparam int unsigned AddrTop = 48;
 
-  logic [        AddrSplit-1:8] addr_mid_next_q;  // middle part plus one
-  logic                         addr_mid_full_q;  // middle part all ones
-  logic [AddrWidth-1:AddrSplit] addr_high_next_q;  // upper part plus one
+  logic [      AddrSplit-1:8] addr_mid_next_q;  // middle part plus one
+  logic                       addr_mid_full_q;  // middle part all ones
+  logic [AddrTop-1:AddrSplit] addr_high_next_q;  // upper part plus one
+  logic                       addr_high_full_q;  // upper part all ones
+  logic [AddrWidth-1:AddrTop] addr_top_next_q;  // top part plus one
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,6 +399,8 @@ module mo_dma_cursor
       addr_mid_next_q  <= '0;
       addr_mid_full_q  <= 1'b0;
       addr_high_next_q <= '0;
+      addr_high_full_q <= 1'b0;
+      addr_top_next_q  <= '0;
       drop_q           <= 1'b0;
       entry_err_q      <= 1'b0;
       walk_req_q       <= 1'b0;
@@ -458,7 +469,9 @@ module mo_dma_cursor
             carry_q <= low_sum[8];
             addr_mid_next_q <= addr_q[AddrSplit-1:8] + 1'b1;
             addr_mid_full_q <= &addr_q[AddrSplit-1:8];
-            addr_high_next_q <= addr_q[AddrWidth-1:AddrSplit] + 1'b1;
+            addr_high_next_q <= addr_q[AddrTop-1:AddrSplit] + 1'b1;
+            addr_high_full_q <= &addr_q[AddrTop-1:AddrSplit];
+            addr_top_next_q <= addr_q[AddrWidth-1:AddrTop] + 1'b1;
             if (run_chunk || run_walk) begin
               addr_q[7:0] <= low_sum[7:0];
             end
@@ -485,7 +498,10 @@ module mo_dma_cursor
               addr_q[AddrSplit-1:8] <= addr_mid_next_q;
             end
             if (carry_q && addr_mid_full_q) begin
-              addr_q[AddrWidth-1:AddrSplit] <= addr_high_next_q;
+              addr_q[AddrTop-1:AddrSplit] <= addr_high_next_q;
+            end
+            if (carry_q && addr_mid_full_q && addr_high_full_q) begin
+              addr_q[AddrWidth-1:AddrTop] <= addr_top_next_q;
             end
           end
           state_q <= StRun;
@@ -613,6 +629,8 @@ module mo_dma_cursor
   assert property ($onehot0({run_drop, run_chunk, run_walk, run_cut}));
   walk_quiet_a :
   assert property (walk_req_q && state_q != StIdle |-> !run_chunk && !run_drop && !run_cut);
+  walk_yield_quiet_a :
+  assert property (walk_yield |-> !ent_req_o && !run_walk);
   walk_or_request_a :
   assert property (!(walk_start && req_valid_i && req_ready_o));
 `endif
