@@ -1017,13 +1017,14 @@ module tb_dma;
       `WAIT_OR_QUIT(dout_done[tag] == douts + sent_douts)
     end
 
-    // Response buffer write, dropped on a tag with an error.
+    // Response buffer write, dropped on a tag with an error. Where the fault may
+    // have fallen in bytes that never came, the write follows whether it was met.
     if (with_resp) begin
       `WAIT_OR_QUIT(hdr_count[tag] == hdrs + sent_hdrs)
       `WAIT_OR_QUIT(!busy[tag])
-      send_din(
-          tag, DinRespBuf, 0, $urandom_range(80, 32), c,
-          !expect_err || (fault == FaultDataAxi && dir == 2 && tag_err_count[tag] == err_before));
+      send_din(tag, DinRespBuf, 0, $urandom_range(80, 32), c,
+               !expect_err || ((maybe_err || (fault == FaultDataAxi && dir == 2))
+                               && tag_err_count[tag] == err_before));
       sent_hdrs++;
     end
 
@@ -1421,6 +1422,25 @@ module tb_dma;
     $display("[%0d] cut list probe: 8 faults under missing bytes reported", cycle);
   endtask
 
+  // Lists and buffers that cross 4 GiB and 256 TiB lines, so the upper
+  // address parts of the list fetcher and the cursors carry.
+  task automatic high_addr_probe();
+    longint unsigned list_keep = list_next;
+    longint unsigned data_keep = data_next;
+    for (int i = 0; i < 8; i++) begin
+      // Every command gets lines of its own, so no list line is read again.
+      longint unsigned list_line = (i < 4) ? 64'(64 + i) << 32 : 64'(2 * i - 7) << 48;
+      longint unsigned data_line = (i < 4) ? 64'(80 + i) << 32 : 64'(2 * i - 6) << 48;
+      int tag = free_tags.pop_front();
+      list_next = list_line - 64'(16 * $urandom_range(14, 8));
+      data_next = data_line - 64'($urandom_range(1500, 200));
+      run_command(tag, i % 2 + 1, $urandom_range(1600, 800), FaultNone, 0, 700, 1'b1);
+    end
+    list_next = list_keep;
+    data_next = data_keep;
+    $display("[%0d] high address probe: 8 commands across 4 GiB and 256 TiB lines", cycle);
+  endtask
+
   task automatic default_settings();
     lat_min = 20;
     lat_max = 200;
@@ -1477,6 +1497,8 @@ module tb_dma;
       default_settings();
       cut_pct = 40;
       random_phase("cut Data In over list faults", 150, 24, 1, 12000, 3000, 40);
+    end else if (test_name == "dma_high_addr") begin
+      high_addr_probe();
     end else if (test_name == "dma_perf") begin
       latency_probe();
       perf_reads("reads, 4 KiB entries at odd alignment", 32, 3, 5.0);
