@@ -421,6 +421,115 @@ inputs through the ready AND, the 16-way search of a group and the cancel of
 a candidate equal to the pick. The worst slack moves by tens of picoseconds
 between runs as the rest of the unit changes.
 
+Scatter-gather DMA
+------------------
+
+The DMA serves Data In, response buffer writes, Data Out reads, descriptor and
+list reads and completion entries over the one AXI4 manager port. Data In and
+Data Out each have a cursor that walks the tag's scatter list from a per-tag
+cursor table and cuts the transfer into chunks inside one entry and one
+256-byte line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mo_dma``
+     - error arbiter, dead flags, per-tag busy counts, wiring
+   * - ``mo_dma_list``
+     - allocation queue, list group reads, list cache of 8 entries per tag,
+       command release
+   * - ``mo_dma_cursor``
+     - static and cursor tables, chunk cutting, list fault checks, and on the
+       Data In side the response buffer and the background walk
+   * - ``mo_dma_din``
+     - Data In intake, byte realigner, write buffer, burst hand-off
+   * - ``mo_dma_dout``
+     - Data Out read planning, read buffer, row pick and packer
+   * - ``mo_dma_axi_rd``, ``mo_dma_axi_wr``
+     - AR, R, AW, W and B channels with their ID tables
+
+Cut Data In
+~~~~~~~~~~~
+
+A Data In packet that ends before its declared length still moves the
+expected offset by its full length, so the cursor must pass over the bytes
+that never came. The cut request stops once no more than the missing bytes
+are left, and the rest is stored as a skip count in the tag's cursor entry.
+The receive stream is then held for the burst in flight only. The tag's next
+request passes over the skip before its own bytes.
+
+A list fault under the skipped bytes (an entry of length 0, or data beyond the
+last entry) must be reported even when no later packet comes. We keep a
+pending bit per tag that is set while its skip is nonzero, and a pointer scans
+the bits one tag per cycle. A hit starts a background walk when the cursor is
+idle and no request waits, or after the hit has waited behind three requests.
+The walk makes no chunks and no busy events. After its first step, or at once
+while it waits for list entries, it gives the cursor back to a waiting request
+and leaves the rest in the skip. The pending bit is ORed into the tag's busy
+bit, so the fault is logged (0x25) before the tag can retire. The cut itself
+was logged earlier by the receive parser (0x15), and that stays the command's
+error code.
+
+Timing
+~~~~~~
+
+These stages were added or moved to meet 600 MHz:
+
+- The Data In row is registered before the buffer write, so the strobe decode
+  and the lane shift end at flip-flops. This adds one cycle between a row and
+  its W beat. Data In is not part of the write latency budget below.
+- The beat ready of the Data In intake comes from a room flag compared a cycle
+  ahead from the next hold count, like the row check. The header queues no
+  longer wait on the hold count.
+- The list fetcher increments bits 63:32 of the list address in two 16-bit
+  parts, formed from flip-flops while the low part is added.
+- The Data Out row pick reads the valid and error flags of its row from
+  registers. They are looked up a cycle ahead for the three rows the pick can
+  move to (the same row, the next row and the next chunk's first row).
+- The Data Out plan queue fills a register of its own whose load depends on
+  flip-flops only, so the pick's chunk end no longer reaches into the queue. A
+  chunk of one row right after another costs one cycle. No stage was added on
+  the way from the R beat to the Data Out header.
+
+What was run
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/dma`` drives the DMA alone against a memory
+model with random latency, ready and R interleaving, and checks every write,
+read and tag error against the scatter lists it built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``dma_random``
+     - random reads, writes and non-data commands with list, data and
+       descriptor faults, and a reset in mid-traffic
+   * - ``dma_cut``
+     - a 32 KiB Data In cut short after 8 bytes while another read streams,
+       then random traffic with 30% of Data In packets cut
+   * - ``dma_cut_list``
+     - eight reads whose last packet is cut above a list fault, each of
+       which must report 0x25 once before busy falls, then random traffic
+       with cuts over list faults
+   * - ``dma_high_addr``
+     - lists and buffers that cross 4 GiB and 256 TiB lines
+   * - ``dma_perf``
+     - Data Out latency, receive stall and Data Out rate at 150 cycles of
+       memory latency
+
+Synthesis of the unit alone (``make synth-unit UNIT=dma``) at 600 MHz on the
+slow corner gives 59,000 cells. Every path between registers and macros
+meets the clock, with 1.4 ps to spare at worst (the Data Out row pick, from
+the tag's dead flag to the row error flags), and the layout estimate meets it
+with 14 ps. The Data In input paths fail against the port budget
+(``din_beat_i`` to the length queue, -210 ps), and they only hold at the top
+level. The worst slack moves by tens of picoseconds between runs as the rest
+of the unit changes.
+
 Write latency budget
 --------------------
 
