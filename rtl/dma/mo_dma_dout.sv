@@ -148,9 +148,6 @@ module mo_dma_dout
     end
   end
 
-  logic  fifo_valid;
-  logic  fifo_pop;
-  plan_t fifo_head;
   logic  plan_valid;
   logic  plan_pop;
   plan_t plan_head;
@@ -165,38 +162,11 @@ module mo_dma_dout
       .in_valid_i (plan_push),
       .in_ready_o (plan_ready),
       .in_data_i  (plan_in),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_head),
+      .out_valid_o(plan_valid),
+      .out_ready_i(plan_pop),
+      .out_data_o (plan_head),
       .count_o    (plan_count)
   );
-
-  // NEXT PLAN
-  // The queue fills a register of its own, whose pop is a flip-flop, so the chunk
-  // end of the pick loads only the pick registers and never the queue. A chunk of
-  // one row right after another waits a cycle for it.
-  logic  next_valid_q;
-  plan_t next_q;
-
-  assign fifo_pop   = !next_valid_q;
-  assign plan_valid = next_valid_q;
-  assign plan_head  = next_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      next_valid_q <= 1'b0;
-    end else if (!next_valid_q) begin
-      next_valid_q <= fifo_valid;
-    end else if (plan_pop) begin
-      next_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!next_valid_q) begin
-      next_q <= fifo_head;
-    end
-  end
 
   // ROW FLAGS
   logic      [ ReadBufRows-1:0] row_valid_q;
@@ -237,6 +207,7 @@ module mo_dma_dout
   logic                          pick_new_req;
   logic                          pick_gate;
   logic                          pick_report;
+  logic                          cur_dead_q;  // dead flag of the chunk's tag, a cycle old
   logic                          pick_fire;
   logic                          pick_chunk_end;
 
@@ -287,7 +258,7 @@ module mo_dma_dout
   // A new request starts only once the old one has left the packer, so beats
   // never mix two requests.
   assign pick_gate = !pick_new_req || (!r1_valid_q && (!tail_q || emit_last));
-  assign pick_report = pick_err && !dead_i[TagIdxWidth'(cur_q.tag)];
+  assign pick_report = pick_err && !cur_dead_q;
   assign pick_fire = pick_ready && pick_gate && (!pick_report || err_ready_i);
   assign pick_chunk_end = pick_fire && (cur_left_q == chunk_len_t'(pick_bytes));
   assign plan_pop = !cur_valid_q || pick_chunk_end;
@@ -332,6 +303,19 @@ module mo_dma_dout
                     || (data_beat_valid_i && data_beat_i.row == plan_head.base);
   assign base_err = (data_beat_valid_i && data_beat_i.row == plan_head.base) ? data_beat_i.err
                                                                              : row_err_q[plan_head.base];
+
+  // The dead flag is looked up a cycle ahead, for the same tag and for the next
+  // chunk's tag. A flag set in that cycle is missed, so a second report of the
+  // tag can reach the error arbiter, which passes only the first one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_dead_q <= 1'b0;
+    end else if (plan_pop) begin
+      cur_dead_q <= dead_i[TagIdxWidth'(plan_head.tag)];
+    end else begin
+      cur_dead_q <= dead_i[TagIdxWidth'(cur_q.tag)];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,6 +491,8 @@ module mo_dma_dout
   assert property (cur_valid_q && !cur_q.drop |-> row_hit_q == row_valid_q[rd_row_q]);
   row_hit_err_a :
   assert property (cur_valid_q && !cur_q.drop && row_hit_q |-> row_hit_err_q == row_err_q[rd_row_q]);
+  cur_dead_a :
+  assert property (cur_valid_q && cur_dead_q |-> dead_i[TagIdxWidth'(cur_q.tag)]);
   row_pick_clear_a :
   assert property (rd_req |-> !data_beat_valid_i || data_beat_i.row != rd_row_q);
   tail_nonempty_a :
