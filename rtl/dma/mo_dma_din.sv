@@ -233,6 +233,9 @@ module mo_dma_din
   logic                            burst_in_ready;
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
+  logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
+  logic       [  AxiStrbWidth-1:0] bound_strb;
+  logic       [HoldCountWidth-1:0] bound_reach;
 
   // CUT BOUNDARY
   // After a cut, bound_q counts the hold bytes up to the end of the cut packet.
@@ -265,7 +268,14 @@ module mo_dma_din
   assign skip_tag_o = chunk_i.tag;
 
   assign row_data = hold_q[AxiDataWidth-1:0] << {lane_q, 3'b000};
-  assign row_strb = AxiStrbWidth'(((17'd1 << take) - 17'd1) << lane_q);
+  // The strobe of the whole row is registered with the row, and a boundary only
+  // clears the bytes past it. The decode of the row size then stays off the
+  // buffer write data.
+  assign bound_reach = HoldCountWidth'(lane_q) + bound_q;
+  for (genvar b = 0; b < AxiStrbWidth; b++) begin : gen_bound_strb
+    assign bound_strb[b] = !bound_active_q || (HoldCountWidth'(b) < bound_reach);
+  end
+  assign row_strb = strb_full_q & bound_strb;
 
   // NEXT ROW
   assign load_lane = chunk_i.drop ? '0 : chunk_i.addr[LaneWidth-1:0];
@@ -292,6 +302,7 @@ module mo_dma_din
       ck_rows_q   <= '0;
       lane_q      <= '0;
       row_bytes_q <= '0;
+      strb_full_q <= '0;
       last_row_q  <= 1'b0;
     end else if (chunk_ready_o) begin
       ck_valid_q  <= chunk_valid_i && !chunk_pass;
@@ -300,12 +311,14 @@ module mo_dma_din
       ck_rows_q   <= '0;
       lane_q      <= load_lane;
       row_bytes_q <= load_bytes;
+      strb_full_q <= AxiStrbWidth'(((17'd1 << load_bytes) - 17'd1) << load_lane);
       last_row_q  <= chunk_i.len <= {4'b0, load_room};
     end else if (row_fire) begin
       ck_left_q <= next_left;
       ck_rows_q <= ck_rows_q + 1'b1;
       lane_q <= '0;
       row_bytes_q <= next_bytes;
+      strb_full_q <= AxiStrbWidth'((17'd1 << next_bytes) - 17'd1);
       last_row_q <= next_left <= chunk_len_t'(AxiStrbWidth);
     end
   end
@@ -376,11 +389,6 @@ module mo_dma_din
   end
 
   // WRITE BUFFER
-  // The row is registered before the buffer write, so the strobe decode and the
-  // lane shift end at flip-flops and not at the macro pins. A row takes its space
-  // when it is built and becomes readable after the write.
-  logic                         buf_write_q;
-  wr_beat_t                     buf_wdata_q;
   logic     [  BufPtrWidth-1:0] wr_ptr_q;
   logic     [  BufPtrWidth-1:0] rd_ptr_q;
   logic     [BufCountWidth-1:0] rows_avail_q;
@@ -393,12 +401,6 @@ module mo_dma_din
   assign buf_wdata.data = row_data;
   assign buf_wdata.strb = row_strb;
 
-  always_ff @(posedge clk_i) begin
-    if (row_write) begin
-      buf_wdata_q <= buf_wdata;
-    end
-  end
-
   mo_ram_2p #(
       .Width($bits(wr_beat_t)),
       .Depth(BufRows)
@@ -407,9 +409,9 @@ module mo_dma_din
       .rd_req_i (rd_issue),
       .rd_addr_i(rd_ptr_q),
       .rd_data_o(buf_rdata),
-      .wr_req_i (buf_write_q),
+      .wr_req_i (row_write),
       .wr_addr_i(wr_ptr_q),
-      .wr_data_i(buf_wdata_q)
+      .wr_data_i(buf_wdata)
   );
 
   assign rd_issue = (rows_avail_q != '0) && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
@@ -421,18 +423,16 @@ module mo_dma_din
       rows_free_q  <= BufCountWidth'(BufRows);
       rows_avail_q <= '0;
       rd_pending_q <= 1'b0;
-      buf_write_q  <= 1'b0;
     end else begin
       rd_pending_q <= rd_issue;
-      buf_write_q  <= row_write;
-      if (buf_write_q) begin
+      if (row_write) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (rd_issue) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
       rows_free_q  <= rows_free_q - BufCountWidth'(row_write) + BufCountWidth'(rd_issue);
-      rows_avail_q <= rows_avail_q + BufCountWidth'(buf_write_q) - BufCountWidth'(rd_issue);
+      rows_avail_q <= rows_avail_q + BufCountWidth'(row_write) - BufCountWidth'(rd_issue);
     end
   end
 
@@ -491,6 +491,8 @@ module mo_dma_din
   assert property (in_active_q |-> in_last_q == (in_left_q <= BeatLen));
   bound_inside_a :
   assert property (bound_active_q |-> bound_q != '0 && bound_q <= hold_count_q);
+  row_strb_a :
+  assert property (ck_valid_q |-> row_strb == AxiStrbWidth'(((17'd1 << take) - 17'd1) << lane_q));
   take_inside_a :
   assert property (row_fire |-> take <= row_bytes_q && 32'(take) <= 32'(hold_count_q));
   cut_after_bound_a :
@@ -498,7 +500,7 @@ module mo_dma_din
   cursor_window_a :
   assert property (pkt_ahead < PktIdxWidth'(4) || pkt_ahead > PktIdxWidth'(5));
   rows_range_a :
-  assert property (32'(rows_free_q) + 32'(rows_avail_q) + 32'(buf_write_q) <= BufRows);
+  assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
   w_fifo_room_a :
   assert property (rd_pending_q |-> w_in_ready);
   burst_rows_a :
