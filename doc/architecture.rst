@@ -477,9 +477,11 @@ Timing
 
 These stages were added or moved to meet 600 MHz:
 
-- The Data In row is registered before the buffer write, so the strobe decode
-  and the lane shift end at flip-flops. This adds one cycle between a row and
-  its W beat. Data In is not part of the write latency budget below.
+- The strobe of a whole Data In row is registered with the row, and a cut
+  boundary only clears the bytes past it, so the decode of the row size stays
+  off the buffer write data. (Registering the buffer write instead added a
+  cycle to Data In and moved Data Out reads late in the busy write latency
+  test, so it was not kept.)
 - The beat ready of the Data In intake comes from a room flag compared a cycle
   ahead from the next hold count, like the row check. The header queues no
   longer wait on the hold count.
@@ -488,10 +490,12 @@ These stages were added or moved to meet 600 MHz:
 - The Data Out row pick reads the valid and error flags of its row from
   registers. They are looked up a cycle ahead for the three rows the pick can
   move to (the same row, the next row and the next chunk's first row).
-- The Data Out plan queue fills a register of its own whose load depends on
-  flip-flops only, so the pick's chunk end no longer reaches into the queue. A
-  chunk of one row right after another costs one cycle. No stage was added on
-  the way from the R beat to the Data Out header.
+- The Data Out row pick reads the dead flag of its tag from a register looked
+  up a cycle ahead. A flag set in that cycle is missed, and the second report
+  it can cause is dropped by the error arbiter, which passes only the first
+  report of a tag.
+- The cursor increments bits 63:32 of its address in two 16-bit parts.
+- No stage was added on the way from the RTT to the Data Out header.
 
 What was run
 ~~~~~~~~~~~~
@@ -522,13 +526,31 @@ read and tag error against the scatter lists it built.
        memory latency
 
 Synthesis of the unit alone (``make synth-unit UNIT=dma``) at 600 MHz on the
-slow corner gives 59,000 cells. Every path between registers and macros
-meets the clock, with 1.4 ps to spare at worst (the Data Out row pick, from
-the tag's dead flag to the row error flags), and the layout estimate meets it
-with 14 ps. The Data In input paths fail against the port budget
-(``din_beat_i`` to the length queue, -210 ps), and they only hold at the top
-level. The worst slack moves by tens of picoseconds between runs as the rest
-of the unit changes.
+slow corner gives 59,000 cells. The layout estimate meets the clock with 10 ps
+to spare. Before buffering, these paths between registers fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+   * - ``u_axi_wr`` order queue output
+     - ``u_axi_wr`` completion write queue
+     - 386
+     - -67.0 ps
+   * - ``u_dout`` packer shift amount (``emit_bytes_q``)
+     - ``u_dout`` packer hold register
+     - 64
+     - -150.7 ps
+
+Both start at a flip-flop whose fan-out of over a hundred is still unbuffered
+in this netlist, and they moved by 75 ps or more between runs that did not
+change them. The paths from the Data In row size, the Data In hold count and
+the list address have more than 200 ps to spare. The Data In input paths fail
+against the port budget (``din_beat_i`` to the length queue, -210 ps), and
+they only hold at the top level.
 
 Write latency budget
 --------------------
