@@ -579,6 +579,137 @@ Three cuts keep late control signals off wide paths of the transmit side:
 - A local grant always passes through the grant queue, so its select stays
   off the cursor adders.
 
+Scatter-gather DMA
+------------------
+
+The DMA serves Data In, response buffer writes, Data Out reads, descriptor and
+list reads and completion entries over the one AXI4 manager port. Data In and
+Data Out each have a cursor that walks the tag's scatter list from a per-tag
+cursor table and cuts the transfer into chunks inside one entry and one
+256-byte line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mo_dma``
+     - error arbiter, dead flags, per-tag busy counts, wiring
+   * - ``mo_dma_list``
+     - allocation queue, list group reads, list cache of 8 entries per tag,
+       command release
+   * - ``mo_dma_cursor``
+     - static and cursor tables, chunk cutting, list fault checks, and on the
+       Data In side the response buffer and the background walk
+   * - ``mo_dma_din``
+     - Data In intake, byte realigner, write buffer, burst hand-off
+   * - ``mo_dma_dout``
+     - Data Out read planning, read buffer, row pick and packer
+   * - ``mo_dma_axi_rd``, ``mo_dma_axi_wr``
+     - AR, R, AW, W and B channels with their ID tables
+
+Cut Data In
+~~~~~~~~~~~
+
+A Data In packet that ends before its declared length still moves the
+expected offset by its full length, so the cursor must pass over the bytes
+that never came. The cut request stops once no more than the missing bytes
+are left, and the rest is stored as a skip count in the tag's cursor entry.
+The receive stream is then held for the burst in flight only. The tag's next
+request passes over the skip before its own bytes.
+
+A list fault under the skipped bytes (an entry of length 0, or data beyond the
+last entry) must be reported even when no later packet comes. We keep a
+pending bit per tag that is set while its skip is nonzero, and a pointer scans
+the bits one tag per cycle. A hit starts a background walk when the cursor is
+idle and no request waits, or after the hit has waited behind three requests.
+The walk makes no chunks and no busy events. After its first step, or at once
+while it waits for list entries, it gives the cursor back to a waiting request
+and leaves the rest in the skip. The pending bit is ORed into the tag's busy
+bit, so the fault is logged (0x25) before the tag can retire. The cut itself
+was logged earlier by the receive parser (0x15), and that stays the command's
+error code.
+
+Timing
+~~~~~~
+
+These stages were added or moved to meet 600 MHz:
+
+- The strobe of a whole Data In row is registered with the row, and a cut
+  boundary only clears the bytes past it, so the decode of the row size stays
+  off the buffer write data. (Registering the buffer write instead added a
+  cycle to Data In and moved Data Out reads late in the busy write latency
+  test, so it was not kept.)
+- The beat ready of the Data In intake comes from a room flag compared a cycle
+  ahead from the next hold count, like the row check. The header queues no
+  longer wait on the hold count.
+- The list fetcher increments bits 63:32 of the list address in two 16-bit
+  parts, formed from flip-flops while the low part is added.
+- The Data Out row pick reads the valid and error flags of its row from
+  registers. They are looked up a cycle ahead for the three rows the pick can
+  move to (the same row, the next row and the next chunk's first row).
+- The Data Out row pick reads the dead flag of its tag from a register looked
+  up a cycle ahead. A flag set in that cycle is missed, and the second report
+  it can cause is dropped by the error arbiter, which passes only the first
+  report of a tag.
+- The cursor increments bits 63:32 of its address in two 16-bit parts.
+- No stage was added on the way from the RTT to the Data Out header.
+
+What was run
+~~~~~~~~~~~~
+
+The unit testbench in ``dv/unit/dma`` drives the DMA alone against a memory
+model with random latency, ready and R interleaving, and checks every write,
+read and tag error against the scatter lists it built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``dma_random``
+     - random reads, writes and non-data commands with list, data and
+       descriptor faults, and a reset in mid-traffic
+   * - ``dma_cut``
+     - a 32 KiB Data In cut short after 8 bytes while another read streams,
+       then random traffic with 30% of Data In packets cut
+   * - ``dma_cut_list``
+     - eight reads whose last packet is cut above a list fault, each of
+       which must report 0x25 once before busy falls, then random traffic
+       with cuts over list faults
+   * - ``dma_high_addr``
+     - lists and buffers that cross 4 GiB and 256 TiB lines
+   * - ``dma_perf``
+     - Data Out latency, receive stall and Data Out rate at 150 cycles of
+       memory latency
+
+Synthesis of the unit alone (``make synth-unit UNIT=dma``) at 600 MHz on the
+slow corner gives 59,000 cells. The layout estimate meets the clock with 10 ps
+to spare. Before buffering, these paths between registers fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Endpoints
+     - Worst slack
+   * - ``u_axi_wr`` order queue output
+     - ``u_axi_wr`` completion write queue
+     - 386
+     - -67.0 ps
+   * - ``u_dout`` packer shift amount (``emit_bytes_q``)
+     - ``u_dout`` packer hold register
+     - 64
+     - -150.7 ps
+
+Both start at a flip-flop whose fan-out of over a hundred is still unbuffered
+in this netlist, and they moved by 75 ps or more between runs that did not
+change them. The paths from the Data In row size, the Data In hold count and
+the list address have more than 200 ps to spare. The Data In input paths fail
+against the port budget (``din_beat_i`` to the length queue, -210 ps), and
+they only hold at the top level.
+
 Write latency budget
 --------------------
 

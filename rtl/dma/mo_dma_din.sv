@@ -122,12 +122,12 @@ module mo_dma_din
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      bound_active_q;
   logic                      notice_q;  // a cut waits for the cursor to stop its request
+  logic                      room_q;  // the hold register has room for a whole beat
 
   // A second cut waits while the first one is still being handed over.
   assign beat_bytes = in_last_q ? 4'(in_left_q[3:0]) : 4'(BeatBytes);
   assign cut_beat = din_beat_i.last && !in_last_q;
-  assign din_beat_ready_o = in_active_q && (32'(hold_count_q) <= HoldBytes - BeatBytes)
-                          && !(cut_beat && (bound_active_q || notice_q));
+  assign din_beat_ready_o = in_active_q && room_q && !(cut_beat && (bound_active_q || notice_q));
   assign beat_fire = din_beat_valid_i && din_beat_ready_o;
   assign cut_fire = beat_fire && cut_beat;
   assign packet_end = beat_fire && (in_last_q || din_beat_i.last);
@@ -233,6 +233,9 @@ module mo_dma_din
   logic                            burst_in_ready;
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
+  logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
+  logic       [  AxiStrbWidth-1:0] bound_strb;
+  logic       [HoldCountWidth-1:0] bound_reach;
 
   // CUT BOUNDARY
   // After a cut, bound_q counts the hold bytes up to the end of the cut packet.
@@ -265,7 +268,14 @@ module mo_dma_din
   assign skip_tag_o = chunk_i.tag;
 
   assign row_data = hold_q[AxiDataWidth-1:0] << {lane_q, 3'b000};
-  assign row_strb = AxiStrbWidth'(((17'd1 << take) - 17'd1) << lane_q);
+  // The strobe of the whole row is registered with the row, and a boundary only
+  // clears the bytes past it. The decode of the row size then stays off the
+  // buffer write data.
+  assign bound_reach = HoldCountWidth'(lane_q) + bound_q;
+  for (genvar b = 0; b < AxiStrbWidth; b++) begin : gen_bound_strb
+    assign bound_strb[b] = !bound_active_q || (HoldCountWidth'(b) < bound_reach);
+  end
+  assign row_strb = strb_full_q & bound_strb;
 
   // NEXT ROW
   assign load_lane = chunk_i.drop ? '0 : chunk_i.addr[LaneWidth-1:0];
@@ -292,6 +302,7 @@ module mo_dma_din
       ck_rows_q   <= '0;
       lane_q      <= '0;
       row_bytes_q <= '0;
+      strb_full_q <= '0;
       last_row_q  <= 1'b0;
     end else if (chunk_ready_o) begin
       ck_valid_q  <= chunk_valid_i && !chunk_pass;
@@ -300,12 +311,14 @@ module mo_dma_din
       ck_rows_q   <= '0;
       lane_q      <= load_lane;
       row_bytes_q <= load_bytes;
+      strb_full_q <= AxiStrbWidth'(((17'd1 << load_bytes) - 17'd1) << load_lane);
       last_row_q  <= chunk_i.len <= {4'b0, load_room};
     end else if (row_fire) begin
       ck_left_q <= next_left;
       ck_rows_q <= ck_rows_q + 1'b1;
       lane_q <= '0;
       row_bytes_q <= next_bytes;
+      strb_full_q <= AxiStrbWidth'((17'd1 << next_bytes) - 17'd1);
       last_row_q <= next_left <= chunk_len_t'(AxiStrbWidth);
     end
   end
@@ -362,13 +375,16 @@ module mo_dma_din
     end
   end
 
-  // The row check is compared a cycle ahead from the next count and row size,
-  // because row_fire steers every bit of the hold register.
+  // The row check and the beat room are compared a cycle ahead from the next
+  // count. The row check would otherwise steer every bit of the hold register,
+  // and the room check the header queues behind the beat ready.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_enough_q <= 1'b1;
+      room_q        <= 1'b1;
     end else begin
       hold_enough_q <= count_next >= HoldCountWidth'(row_bytes_next);
+      room_q        <= 32'(count_next) <= HoldBytes - BeatBytes;
     end
   end
 
@@ -465,6 +481,8 @@ module mo_dma_din
   endclocking
   default disable iff (!rst_ni); hold_range_a :
   assert property (32'(hold_count_q) <= HoldBytes);
+  room_a :
+  assert property (room_q == (32'(hold_count_q) <= HoldBytes - BeatBytes));
   hold_enough_a :
   assert property (ck_valid_q |-> hold_enough_q == (hold_count_q >= HoldCountWidth'(row_bytes_q)));
   beat_last_a :
@@ -473,6 +491,8 @@ module mo_dma_din
   assert property (in_active_q |-> in_last_q == (in_left_q <= BeatLen));
   bound_inside_a :
   assert property (bound_active_q |-> bound_q != '0 && bound_q <= hold_count_q);
+  row_strb_a :
+  assert property (ck_valid_q |-> row_strb == AxiStrbWidth'(((17'd1 << take) - 17'd1) << lane_q));
   take_inside_a :
   assert property (row_fire |-> take <= row_bytes_q && 32'(take) <= 32'(hold_count_q));
   cut_after_bound_a :
