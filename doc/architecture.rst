@@ -229,7 +229,7 @@ result on one slot never clears another slot's abort.
      - the shared walk pointer, lap counters and the compare of every
        walking slot
    * - ``mo_tm_timer``
-     - tick prescaler, 16-bit start stamp per tag and the sweeper
+     - tick prescaler, 16-bit start stamp and aged bit per tag, and the sweeper
    * - ``mo_tm_esc``
      - expired-tag picker and the ladder on slot 7
    * - ``mo_tm_retire``
@@ -316,6 +316,14 @@ allocation out of the cancel keeps the allocation inputs off the report. The rep
 0x44 if the tag has no error yet, and goes to the error log. A lap takes
 NumTags cycles, so at the smallest TICK the sweep and its pipeline add at most
 three cycles past CMD_TIMEOUT + 2 ticks.
+
+The tick count wraps every 65,536 ticks, and a tag can stay armed far longer
+while CMD_TIMEOUT is 0. Each tag therefore has an aged bit, which the sweeper
+sets when it finds the difference at 32,768 ticks or more, and which the next
+allocation or restart clears. An aged tag counts as past any timeout, because
+CMD_TIMEOUT is at most 32,767. A lap takes at most 256 ticks, so the bit is
+always set long before the difference wraps, and a timeout raised from 0 on a
+long-lived command expires it at the next sweep.
 
 Retire picker
 ~~~~~~~~~~~~~

@@ -52,11 +52,17 @@ module mo_tm_timer
   assign tick_o = tick_q;
 
   // STAMPS
-  stamp_t                 stamp_q    [NumTags];
+  // A tag whose age passes half the stamp range is marked aged by the sweep
+  // and counts as expired from then on. A lap takes at most 256 ticks, so the
+  // mark is set long before the 16-bit difference wraps.
+  stamp_t                 stamp_q     [NumTags];
   logic     [NumTags-1:0] armed_q;
+  logic     [NumTags-1:0] aged_q;
   logic     [NumTags-1:0] write;
   logic                   report;
   tag_idx_t               report_idx;
+  logic                   age_valid_q;
+  tag_idx_t               hit_idx_q;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
     assign write[t] = (arm_valid_i && arm_tag_i == TagWidth'(t)) || restart_i[t];
@@ -68,6 +74,16 @@ module mo_tm_timer
         armed_q[t] <= 1'b1;
       end else if (stop_i[t] || (report && report_idx == tag_idx_t'(t))) begin
         armed_q[t] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        aged_q[t] <= 1'b0;
+      end else if (write[t]) begin
+        aged_q[t] <= 1'b0;
+      end else if (age_valid_q && hit_idx_q == tag_idx_t'(t)) begin
+        aged_q[t] <= 1'b1;
       end
     end
 
@@ -87,8 +103,8 @@ module mo_tm_timer
   logic     read_valid_q;
   tag_idx_t read_idx_q;
   stamp_t   read_stamp_q;
+  logic     read_aged_q;
   logic     hit_valid_q;
-  tag_idx_t hit_idx_q;
   stamp_t   elapsed;
   logic     over;
 
@@ -99,21 +115,24 @@ module mo_tm_timer
       read_idx_q   <= '0;
       hit_valid_q  <= 1'b0;
       hit_idx_q    <= '0;
+      age_valid_q  <= 1'b0;
     end else begin
       sweep_q      <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
       read_valid_q <= armed_q[sweep_q] && !restart_i[sweep_q] && !stop_i[sweep_q];
       read_idx_q   <= sweep_q;
       hit_valid_q  <= read_valid_q && over && !restart_i[read_idx_q] && !stop_i[read_idx_q];
       hit_idx_q    <= read_idx_q;
+      age_valid_q  <= read_valid_q && elapsed[15] && !restart_i[read_idx_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     read_stamp_q <= stamp_q[sweep_q];
+    read_aged_q  <= aged_q[sweep_q];
   end
 
   assign elapsed = now_q - read_stamp_q;
-  assign over = (cmd_timeout_i != '0) && (elapsed > {1'b0, cmd_timeout_i});
+  assign over = (cmd_timeout_i != '0) && (read_aged_q || elapsed > {1'b0, cmd_timeout_i});
 
   assign report = hit_valid_q && !restart_i[hit_idx_q] && !stop_i[hit_idx_q];
   assign report_idx = hit_idx_q;
@@ -132,6 +151,8 @@ module mo_tm_timer
   assert property (arm_valid_i |-> 32'(arm_tag_i) < NumTags);
   arm_stopped_a :
   assert property (arm_valid_i |-> stop_i[tag_idx_t'(arm_tag_i)]);
+  aged_in_time_a :
+  assert property (read_valid_q && !read_aged_q |-> 32'(elapsed) < 32'h8000 + 2 * NumTags + 4);
 `endif
 
 endmodule

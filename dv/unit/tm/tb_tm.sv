@@ -829,6 +829,72 @@ module tb_tm;
     if (aborting[20] || answered[20]) fail("the reused tag was aborted or answered");
   endtask
 
+  function automatic int err_cycle(err_code_e code, int tag);
+    foreach (err_q[i]) begin
+      if (err_q[i].code == code && err_q[i].tag_valid && err_q[i].tag == tag_t'(tag))
+        return err_at[i];
+    end
+    return -1;
+  endfunction
+
+  // CMD_TIMEOUT is raised from 0 while one command has been live for more
+  // than 65,536 ticks and another for 50. The old one is already past the new
+  // timeout and expires at the next sweep, and the young one after the full
+  // timeout from its allocation. A tick of one cycle, below the register
+  // clamp, keeps the run short, and a lap still spans only 256 ticks.
+  task automatic test_timeout_raised();
+    int tick = 1;
+    int timeout = 1000;
+    int old_at;
+    int young_at;
+    int raised_at;
+    int seen;
+    int done_at;
+    glb_cfg.tick_cycles = 16'(tick);
+    alloc_tag(50, 2, 16'h5050, 4, DescScsi);
+    old_at = cycle;
+    send_cmd(50);
+    while (cycle < old_at + (65536 + 100 - 50) * tick) @(negedge clk);
+    alloc_tag(60, 3, 16'h6060, 5, DescScsi);
+    young_at = cycle;
+    send_cmd(60);
+    while (cycle < old_at + (65536 + 100) * tick) @(negedge clk);
+    if (err_q.size() != 0) fail("a command expired while CMD_TIMEOUT was 0");
+    glb_cfg.cmd_timeout = 15'(timeout);
+    raised_at = cycle;
+
+    while (err_cycle(
+        ErrCmdTimeout, 50
+    ) < 0 && cycle < raised_at + (timeout + 4) * tick)
+      @(negedge clk);
+    seen = err_cycle(ErrCmdTimeout, 50);
+    if (seen < 0) begin
+      fail("long-lived command did not expire");
+    end else if (seen - raised_at > 2 * tick + NumTags + 10) begin
+      fail($sformatf("long-lived command expired %0d cycles after the raise", seen - raised_at));
+    end
+    expect_req(EscSlot, TmAbortTask, 4, 50, 0, seen, 400);
+    respond(EscSlot, 0, 1'b0, TmFunctionComplete);
+    expect_cpl(EscSlot, TmAbortTask, 2, 16'h5050, 8'h00, 100, done_at);
+    expect_retired(50, AnsAborted, 100);
+
+    while (err_cycle(
+        ErrCmdTimeout, 60
+    ) < 0 && cycle < young_at + (timeout + 4) * tick + NumTags)
+      @(negedge clk);
+    seen = err_cycle(ErrCmdTimeout, 60);
+    if (seen < 0) begin
+      fail("young command did not expire");
+    end else if (seen - young_at < timeout * tick
+                 || seen - young_at > (timeout + 2) * tick + NumTags + 10) begin
+      fail($sformatf("young command expired %0d cycles after allocation", seen - young_at));
+    end
+    expect_req(EscSlot, TmAbortTask, 5, 60, 1, seen, 400);
+    respond(EscSlot, 1, 1'b0, TmFunctionComplete);
+    expect_cpl(EscSlot, TmAbortTask, 3, 16'h6060, 8'h00, 100, done_at);
+    expect_retired(60, AnsAborted, 100);
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -852,6 +918,7 @@ module tb_tm;
       "tm_unit_held_cleared": test_held_cleared();
       "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
+      "tm_unit_timeout_raised": test_timeout_raised();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
