@@ -266,7 +266,10 @@ holds in an idle slot, at the same point that clears FATAL.
 
 The requests and the entries of all slots pass through one output register
 each, loaded from the lowest-numbered waiting slot. ``cmd_hold_o`` is the OR of
-the doorbells and of every slot in walk or send.
+the software doorbells, of slot 7 being able to ring, and of every slot in
+walk or send. A doorbell that is refused, or a ring that is cancelled because
+its tag has ended, holds commands for one spare cycle, which keeps the accept
+and own-tag decodes off the transmit builder's command pick.
 
 The next sequence number is the lowest free number above the current one, or
 else the lowest free number. Both searches are prefix ORs over the 32 bits of

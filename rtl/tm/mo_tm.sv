@@ -148,6 +148,7 @@ module mo_tm
   logic                        expire_valid;
   tag_t                        expire_tag;
   logic                        esc_doorbell;
+  logic                        esc_hold;
   tm_slot_req_t                esc_req;
   logic                        esc_own_valid;
   tag_t                        esc_own_tag;
@@ -467,7 +468,17 @@ module mo_tm
     );
   end
 
-  assign cmd_hold_o = |hold;
+  // Commands are held from any doorbell, accepted or not, and from a ring that
+  // may still be cancelled because its tag has ended. A spare cycle of hold is
+  // harmless, and the accept and own-tag decodes stay off the command pick.
+  slot_mask_t sw_doorbell;
+
+  always_comb begin
+    sw_doorbell = tm_doorbell_i;
+    sw_doorbell[EscSlot] = 1'b0;
+  end
+
+  assign cmd_hold_o = (hold != '0) || (sw_doorbell != '0) || esc_hold;
   assign late_o = |slot_late;
   assign idle_o = &slot_idle && !esc_busy;
 
@@ -632,6 +643,7 @@ module mo_tm
       .own_pending_i   (own_pending),
       .own_open_i      (live_q[own_idx] && !answered_q[own_idx]),
       .doorbell_o      (esc_doorbell),
+      .hold_o          (esc_hold),
       .req_o           (esc_req),
       .own_valid_o     (esc_own_valid),
       .own_tag_o       (esc_own_tag),
@@ -796,6 +808,8 @@ module mo_tm
   assert property ((req_ready & ~req_valid) == '0 && (cpl_ready & ~cpl_valid) == '0);
   hold_until_sent_a :
   assert property (req_valid != '0 |-> cmd_hold_o);
+  hold_on_join_a :
+  assert property (walk_join != '0 |-> cmd_hold_o);
   retire_unscoped_a :
   assert property (retire_valid_o |-> !scoped[tag_idx_t'(retire_o.tag)]);
   esc_slot_walk_a :

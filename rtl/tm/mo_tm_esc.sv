@@ -25,6 +25,7 @@ module mo_tm_esc
     input  logic               own_pending_i,     // own tag still in scope and unanswered
     input  logic               own_open_i,        // own tag live and unanswered
     output logic               doorbell_o,
+    output logic               hold_o,            // doorbell may ring, own tag not checked
     output tm_slot_req_t       req_o,
     output logic               own_valid_o,
     output tag_t               own_tag_o,
@@ -189,6 +190,7 @@ module mo_tm_esc
   end
 
   assign doorbell_o = ring;
+  assign hold_o = state_q == EscRing && slot_idle_i && !slot_none_free_i;
   assign req_o = '{func: func, lun: lun_q, sq_id: sq_id_q, cmd_id: cmd_id_q};
   assign own_valid_o = state_q != EscIdle && !own_ended;
   assign own_tag_o = tag_q;
@@ -205,6 +207,8 @@ module mo_tm_esc
   assert property (pick_valid && take |-> ready_i[pick_tag[$clog2(NumTags)-1:0]]);
   lost_pulse_a :
   assert property (lost_o |=> !lost_o);
+  ring_held_a :
+  assert property (doorbell_o |-> hold_o);
 `endif
 
 endmodule

@@ -331,7 +331,9 @@ module mo_tm_slot
           lun: req_lun,
           target_tag: req_target
       };
-  assign hold_o = join_o || state_q == SlotWalk || state_q == SlotSend;
+  // The doorbell cycle is held by the parent from the doorbell itself, which
+  // keeps the accept decode off the transmit builder's command pick.
+  assign hold_o = state_q == SlotWalk || state_q == SlotSend;
 
   // ENTRY
   logic names_target;

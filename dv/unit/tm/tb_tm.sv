@@ -161,6 +161,7 @@ module tb_tm;
         err_at.push_back(cycle);
       end
       if (late) late_count++;
+      if (doorbell != '0 && !cmd_hold) fail("commands not held in a doorbell cycle");
       if (retire_valid && retire_ready) begin
         if (retired.exists(int'(retire.tag))) fail($sformatf("tag %0d retired twice", retire.tag));
         retired[int'(retire.tag)] = retire;
@@ -924,6 +925,7 @@ module tb_tm;
     wait_cycles(20);
     if (req_q.size() != 0) fail($sformatf("%0d unexpected requests", req_q.size()));
     if (cpl_q.size() != 0) fail($sformatf("%0d unexpected entries", cpl_q.size()));
+    if (idle && cmd_hold) fail("commands held while every slot is idle");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("TEST PASSED %s", test_name);
     $finish;
