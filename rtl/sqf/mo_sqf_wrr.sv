@@ -20,30 +20,45 @@ module mo_sqf_wrr
 );
 
   localparam int unsigned IdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+  localparam int unsigned DoubleWidth = 2 * NumQueues;
+  localparam int unsigned GroupSize = (DoubleWidth >= 8) ? 8 : DoubleWidth;
+  localparam int unsigned NumGroups = (DoubleWidth + GroupSize - 1) / GroupSize;
+  localparam int unsigned PaddedWidth = NumGroups * GroupSize;
 
-  qptr_t [NumQueues-1:0] fetch_head_q;
-  qptr_t [NumQueues-1:0] head_next1;
-  qptr_t [NumQueues-1:0] head_next2;
-  logic  [NumQueues-1:0] work0_q;  // at least one entry past the head
-  logic  [NumQueues-1:0] work1_q;  // at least two
-  logic  [NumQueues-1:0] work2_q;  // at least three
-  logic  [NumQueues-1:0] last_pick_q;
-  logic  [NumQueues-1:0] request;  // without the shared room and enable terms
-  logic  [NumQueues-1:0] more_after;
-  logic  [NumQueues-1:0] weight_single;
-  logic  [NumQueues-1:0] grant;
-  logic  [ IdxWidth-1:0] grant_idx;
-  logic                  any_request;
-  logic                  turn_end;
+  qptr_t [  NumQueues-1:0] fetch_head_q;
+  qptr_t [  NumQueues-1:0] head_next1;
+  qptr_t [  NumQueues-1:0] head_next2;
+  logic  [  NumQueues-1:0] work0_q;  // at least one entry past the head
+  logic  [  NumQueues-1:0] work1_q;  // at least two
+  logic  [  NumQueues-1:0] request;  // without the shared room and enable terms
+  logic  [  NumQueues-1:0] turn_hit;
+  logic  [  NumQueues-1:0] end_if_granted;
+  logic  [  NumQueues-1:0] end_if_granted_q;
+  logic  [  NumQueues-1:0] weight_single;
+  logic  [  NumQueues-1:0] weight_two;
+  logic  [  NumQueues-1:0] mask_q;  // queues above the last turn
+  logic  [  NumQueues-1:0] mask_next;
+  logic  [PaddedWidth-1:0] both_request;
+  logic  [PaddedWidth-1:0] first_in_group;
+  logic  [  NumGroups-1:0] group_any;
+  logic  [PaddedWidth-1:0] first_in_group_q;
+  logic  [  NumGroups-1:0] group_any_q;
+  logic  [  NumGroups-1:0] first_group;
+  logic  [PaddedWidth-1:0] both_grant;
+  logic  [  NumQueues-1:0] grant;
+  logic                    grant_valid_q;
+  logic  [  NumQueues-1:0] grant_q;
+  logic  [   IdxWidth-1:0] grant_idx;
+  logic                    grant_live;
+  logic                    turn_end;
 
-  logic                  turn_valid_q;
-  logic  [NumQueues-1:0] turn_q;
-  logic  [          7:0] credit_q;
-  logic                  credit_last_q;
-  logic                  same_turn;
-  logic                  last_credit;
-  logic  [          7:0] credit_start;
-  logic  [          7:0] weight_sel;
+  logic                    turn_valid_q;
+  logic  [  NumQueues-1:0] turn_q;
+  logic  [            7:0] credit_q;  // credit held before the latest pick
+  logic  [            7:0] credit_left;
+  logic                    credit_last_q;
+  logic                    same_turn;
+  logic  [            7:0] weight_sel;
 
   // FETCH HEAD SUCCESSORS
   for (genvar n = 0; n < NumQueues; n++) begin : gen_next
@@ -62,66 +77,157 @@ module mo_sqf_wrr
   end
 
   // WORK FLAGS
-  // The flags are registered, so they lag the fetch head by one cycle. A queue
-  // picked in the previous cycle reads the next deeper flag to make up for it.
-  // A disabled queue clears its flags, because its head is being reset under them.
+  // The flags describe the head after this cycle's pick. A disabled queue clears
+  // its flags, because its head is being reset under them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       work0_q <= '0;
       work1_q <= '0;
-      work2_q <= '0;
     end else begin
       for (int unsigned n = 0; n < NumQueues; n++) begin
-        work0_q[n] <= queue_enable_i[n] && (sq_tail_i[n] != fetch_head_q[n]);
-        work1_q[n] <= queue_enable_i[n] && (sq_tail_i[n] != fetch_head_q[n]) &&
-            (sq_tail_i[n] != head_next1[n]);
-        work2_q[n] <= queue_enable_i[n] && (sq_tail_i[n] != fetch_head_q[n]) &&
-            (sq_tail_i[n] != head_next1[n]) && (sq_tail_i[n] != head_next2[n]);
+        logic has0;
+        logic has1;
+        logic has2;
+
+        has0 = queue_enable_i[n] && (sq_tail_i[n] != fetch_head_q[n]);
+        has1 = has0 && (sq_tail_i[n] != head_next1[n]);
+        has2 = has1 && (sq_tail_i[n] != head_next2[n]);
+        if (pick_o && grant_q[n]) begin
+          work0_q[n] <= has1;
+          work1_q[n] <= has2;
+        end else begin
+          work0_q[n] <= has0;
+          work1_q[n] <= has1;
+        end
       end
     end
   end
 
   // REQUESTS
-  // Room and the global enable are common to every request, so they gate the pick
-  // after the arbiter rather than its inputs. Without a pick the grant is unused.
+  // Each queue has its turn end worked out a cycle ahead of the pick. Picks are
+  // three cycles apart, so the turn state it reads is current, and a tail that
+  // has just grown can only end a turn early.
   always_comb begin
     for (int unsigned n = 0; n < NumQueues; n++) begin
-      request[n] = (last_pick_q[n] ? work1_q[n] : work0_q[n]) && queue_enable_i[n] && !halted_i[n];
-      more_after[n] = last_pick_q[n] ? work2_q[n] : work1_q[n];
+      request[n] = work0_q[n] && queue_enable_i[n] && !halted_i[n];
       weight_single[n] = (sq_cfg_i[n].weight <= 8'd1);
+      weight_two[n] = (sq_cfg_i[n].weight == 8'd2);
+      turn_hit[n] = turn_valid_q && turn_q[n];
+      end_if_granted[n] = (turn_hit[n] ? credit_last_q : weight_single[n]) || !work1_q[n];
     end
   end
 
-  mo_rr_arb #(
-      .NumReq(NumQueues)
-  ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (request),
-      .accept_i   (turn_end),
-      .valid_o    (any_request),
-      .grant_o    (grant),
-      .grant_idx_o(grant_idx)
-  );
+  // ARBITER
+  // Round robin in two register stages, with the pick made from the held grant in
+  // a third cycle, so the arbiter never sits in front of the pick and the state it
+  // updates. Masked requests sit below a second copy of all requests, and the
+  // lowest set bit of the double vector is the grant. The first stage finds the
+  // lowest bit of each group of eight, the second the lowest group. The first
+  // stage is stale in the cycle after a pick, so no grant is taken then, and a
+  // queue is picked at most every third cycle. That is still faster than
+  // descriptor bursts fill the read channel. A held grant whose queue no longer
+  // requests is dropped.
+  assign both_request = PaddedWidth'({request, request & mask_q});
 
-  assign pick_o     = any_request && enable_i && room_i;
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      logic seen;
+
+      seen = 1'b0;
+      for (int unsigned b = 0; b < GroupSize; b++) begin
+        first_in_group[g*GroupSize+b] = both_request[g*GroupSize+b] && !seen;
+        seen = seen || both_request[g*GroupSize+b];
+      end
+      group_any[g] = seen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_in_group_q <= '0;
+      group_any_q      <= '0;
+      end_if_granted_q <= '0;
+    end else begin
+      first_in_group_q <= first_in_group;
+      group_any_q      <= group_any;
+      end_if_granted_q <= end_if_granted;
+    end
+  end
+
+  always_comb begin
+    logic seen;
+
+    seen = 1'b0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      first_group[g] = group_any_q[g] && !seen;
+      seen = seen || group_any_q[g];
+    end
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      for (int unsigned b = 0; b < GroupSize; b++) begin
+        both_grant[g*GroupSize+b] = first_in_group_q[g*GroupSize+b] && first_group[g];
+      end
+    end
+    grant = both_grant[NumQueues-1:0] | both_grant[DoubleWidth-1:NumQueues];
+  end
+
+  assign grant_live = grant_valid_q && ((request & grant_q) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= 1'b0;
+      grant_q       <= '0;
+    end else if (!grant_valid_q) begin
+      grant_valid_q <= (group_any_q != '0) && !read_valid_o;
+      grant_q       <= grant;
+    end else if (pick_o || !grant_live) begin
+      grant_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    grant_idx = '0;
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      if (grant_q[n]) begin
+        grant_idx = grant_idx | IdxWidth'(n);
+      end
+    end
+  end
+
+  // The pointer moves past the picked queue when its turn ends, and stays while
+  // the queue still has credit, so that the same queue wins again.
+  always_comb begin
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      mask_next[n] = (IdxWidth'(n) > grant_idx);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (turn_end) begin
+      mask_q <= mask_next;
+    end
+  end
+
+  // Room and the global enable are common to every queue, so they gate the pick
+  // rather than the requests.
+  assign pick_o     = grant_live && enable_i && room_i;
   assign pick_qid_o = qid_t'(grant_idx);
 
   // TURN AND CREDIT
-  // The arbiter keeps its pointer while a queue still has credit, so the same
-  // queue wins again. The turn ends on the last credit or when the queue has
-  // nothing left after this read.
+  // The turn ends on the last credit or when the queue has nothing left after
+  // this read. The credit is loaded on every pick, because it is read only while
+  // the turn is valid.
   always_comb begin
     weight_sel = '0;
     for (int unsigned n = 0; n < NumQueues; n++) begin
-      weight_sel = weight_sel | ({8{grant[n]}} & sq_cfg_i[n].weight);
+      weight_sel = weight_sel | ({8{grant_q[n]}} & sq_cfg_i[n].weight);
     end
   end
 
-  assign same_turn    = turn_valid_q && ((turn_q & grant) != '0);
-  assign last_credit  = same_turn ? credit_last_q : ((weight_single & grant) != '0);
-  assign credit_start = same_turn ? credit_q : weight_sel;
-  assign turn_end     = pick_o && (last_credit || ((more_after & grant) == '0));
+  assign credit_left = credit_q - 8'd1;
+  assign same_turn   = (turn_hit & grant_q) != '0;
+  assign turn_end    = pick_o && ((end_if_granted_q & grant_q) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,14 +236,10 @@ module mo_sqf_wrr
       credit_q      <= '0;
       credit_last_q <= 1'b0;
     end else if (pick_o) begin
-      if (turn_end) begin
-        turn_valid_q <= 1'b0;
-      end else begin
-        turn_valid_q  <= 1'b1;
-        turn_q        <= grant;
-        credit_q      <= credit_start - 8'd1;
-        credit_last_q <= (credit_start == 8'd2);
-      end
+      turn_valid_q  <= !turn_end;
+      turn_q        <= grant_q;
+      credit_q      <= same_turn ? credit_left : weight_sel;
+      credit_last_q <= same_turn ? (credit_q == 8'd3) : ((weight_two & grant_q) != '0);
     end
   end
 
@@ -145,16 +247,14 @@ module mo_sqf_wrr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_head_q <= '0;
-      last_pick_q  <= '0;
     end else begin
       for (int unsigned n = 0; n < NumQueues; n++) begin
         if (!queue_enable_i[n]) begin
           fetch_head_q[n] <= '0;
-        end else if (pick_o && grant[n]) begin
+        end else if (pick_o && grant_q[n]) begin
           fetch_head_q[n] <= head_next1[n];
         end
       end
-      last_pick_q <= pick_o ? grant : '0;
     end
   end
 
@@ -167,12 +267,14 @@ module mo_sqf_wrr
     end
   end
 
+  // The address follows the held grant and is read only after a pick, which keeps
+  // the pick off its enable.
   always_ff @(posedge clk_i) begin
-    if (pick_o) begin
+    if (grant_valid_q) begin
       read_index_o <= '0;
       read_base_o  <= '0;
       for (int unsigned n = 0; n < NumQueues; n++) begin
-        if (grant[n]) begin
+        if (grant_q[n]) begin
           read_index_o <= fetch_head_q[n];
           read_base_o  <= sq_cfg_i[n].base;
         end
@@ -193,6 +295,39 @@ module mo_sqf_wrr
   assert property (pick_o |-> sq_tail_i[pick_qid_o] != fetch_head_q[pick_qid_o]);
   pick_enabled_a :
   assert property (pick_o |-> queue_enable_i[grant_idx] && !halted_i[grant_idx]);
+  grant_onehot_a :
+  assert property (grant_valid_q |-> $onehot(grant_q));
+  grant_first_a :
+  assert property (!grant_valid_q && group_any_q != '0 |-> $onehot(grant));
+
+  // Round robin reference for the two stages
+  logic [NumQueues-1:0] ref_request_q;
+  logic [NumQueues-1:0] ref_mask_q;
+  logic [NumQueues-1:0] ref_grant;
+
+  always_ff @(posedge clk_i) begin
+    ref_request_q <= request;
+    ref_mask_q    <= mask_q;
+  end
+
+  always_comb begin
+    ref_grant = '0;
+    for (int n = NumQueues - 1; n >= 0; n--) begin
+      if (ref_request_q[n]) begin
+        ref_grant = '0;
+        ref_grant[n] = 1'b1;
+      end
+    end
+    for (int n = NumQueues - 1; n >= 0; n--) begin
+      if (ref_request_q[n] && ref_mask_q[n]) begin
+        ref_grant = '0;
+        ref_grant[n] = 1'b1;
+      end
+    end
+  end
+
+  grant_reference_a :
+  assert property (!grant_valid_q && !read_valid_o |-> grant == ref_grant);
   for (genvar n = 0; n < NumQueues; n++) begin : gen_head_a
     head_in_range_a :
     assert property (queue_enable_i[n] |-> {1'b0, fetch_head_q[n]} < sq_cfg_i[n].size);
@@ -201,8 +336,12 @@ module mo_sqf_wrr
   end
   turn_onehot_a :
   assert property (turn_valid_q |-> $onehot(turn_q));
-  credit_nonzero_a :
-  assert property (turn_valid_q |-> credit_q != '0);
+  credit_left_a :
+  assert property (turn_valid_q |-> credit_q >= 8'd2);
+  credit_last_a :
+  assert property (turn_valid_q |-> credit_last_q == (credit_q == 8'd2));
+  work_flags_a :
+  assert property ((work1_q & ~work0_q) == '0);
 `endif
 
 endmodule
