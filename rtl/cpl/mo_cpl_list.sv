@@ -28,10 +28,23 @@ module mo_cpl_list #(
   tag_idx_t tail_q[NumQueues];
   count_t count_q[NumQueues];
   tag_idx_t next_q[NumTags];
+  tag_idx_t popped_tag_q;
+  logic [NumQueues-1:0] advance_q;  // the head moves to the popped tag's successor
   tag_idx_t pop_next;
 
+  // POP
+  // Pops are at least two cycles apart, so a head moves in the cycle after its
+  // pop. This keeps the read of the head and the read of its successor in
+  // separate cycles. A head left by an emptied list or set by a new tag in the
+  // pop cycle does not move.
   assign pop_tag_o = head_q[pop_queue_i];
-  assign pop_next  = next_q[pop_tag_o];
+  assign pop_next  = next_q[popped_tag_q];
+
+  always_ff @(posedge clk_i) begin
+    if (pop_valid_i != '0) begin
+      popped_tag_q <= pop_tag_o;
+    end
+  end
 
   // NEXT POINTERS
   // The tail of an empty list is stale and may name a tag now queued elsewhere,
@@ -56,18 +69,22 @@ module mo_cpl_list #(
     // The new tag becomes the head of an empty list, or of one emptied this cycle.
     assign restart = link_here && ((count_q[q] == '0) || (pop_here && (count_q[q] == count_t'(1))));
 
+    // The next occupancy is decided without the count's adder, because it feeds
+    // the completion queue choice.
     assign count_next = count_q[q] + count_t'(link_here) - count_t'(pop_here);
-    assign nonempty_next_o[q] = (count_next != '0);
+    assign nonempty_next_o[q] = link_here || (nonempty_o[q] && !(pop_here && (count_q[q] == count_t'(1))));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_q[q]  <= '0;
-        tail_q[q]  <= '0;
-        count_q[q] <= '0;
+        head_q[q]    <= '0;
+        tail_q[q]    <= '0;
+        count_q[q]   <= '0;
+        advance_q[q] <= 1'b0;
       end else begin
+        advance_q[q] <= pop_here && !restart && (count_q[q] != count_t'(1));
         if (restart) begin
           head_q[q] <= link_tag_i;
-        end else if (pop_here) begin
+        end else if (advance_q[q]) begin
           head_q[q] <= pop_next;
         end
         if (link_here) begin
@@ -94,10 +111,18 @@ module mo_cpl_list #(
   assert property (pop_valid_i != '0 |-> $onehot(pop_valid_i) && pop_valid_i[pop_queue_i]);
   pop_nonempty_a :
   assert property (pop_valid_i != '0 |-> nonempty_o[pop_queue_i]);
+  pop_spacing_a :
+  assert property (pop_valid_i != '0 |=> pop_valid_i == '0);
+  advance_onehot_a :
+  assert property ($onehot0(advance_q));
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_checks
     count_range_a :
     assert property (32'(count_q[q]) <= NumTags);
+    nonempty_next_a :
+    assert property (nonempty_next_o[q] |=> nonempty_o[q]);
+    empty_next_a :
+    assert property (!nonempty_next_o[q] |=> !nonempty_o[q]);
   end
 `endif
 
