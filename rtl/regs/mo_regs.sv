@@ -50,7 +50,6 @@ module mo_regs
   typedef logic [AxilDataWidth-1:0] word_t;
   typedef logic [QueueIdxWidth-1:0] queue_idx_t;
   typedef logic [AxilDataWidth/8-1:0] strb_t;
-  typedef logic [AxilAddrWidth-1:2] reg_addr_t;
 
   // IDENTITY
   localparam word_t IdValue = 32'h4D4F_5546;
@@ -287,23 +286,24 @@ module mo_regs
   endfunction
 
   // READ CHANNEL
-  logic      ar_ready_q;
-  logic      ar_held_q;
-  reg_addr_t rd_addr_q;
-  logic      r_valid_q;
-  word_t     r_data_q;
-  logic      ar_fire;
-  logic      r_fire;
-  logic      rd_fetch;
-  logic      ar_held_d;
-  reg_sel_t  rd_sel;
+  logic     ar_ready_q;
+  logic     ar_held_q;
+  reg_sel_t rd_sel_q;
+  logic     rd_log_q;  // rd_sel_q names ERR_LOG
+  reg_sel_t ar_sel;
+  logic     r_valid_q;
+  word_t    r_data_q;
+  logic     ar_fire;
+  logic     r_fire;
+  logic     rd_fetch;
+  logic     ar_held_d;
 
   assign ar_fire   = axil_req_i.ar_valid && ar_ready_q;
   assign r_fire    = r_valid_q && axil_req_i.r_ready;
   assign rd_fetch  = ar_held_q && !r_valid_q;
   assign ar_held_d = (ar_held_q && !r_fire) || ar_fire;
-  assign rd_sel    = decode(rd_addr_q);
-  assign log_pop   = rd_fetch && (rd_sel.area == AreaGlobal) && (rd_sel.word == WordErrLog);
+  assign ar_sel    = decode(axil_req_i.ar.addr[AxilAddrWidth-1:2]);
+  assign log_pop   = rd_fetch && rd_log_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,36 +321,40 @@ module mo_regs
     end
   end
 
+  // The read address is decoded as it is taken, to keep the decode off the wide
+  // read multiplexer. The read data follows the view while no response is held,
+  // so that only the response flag gates it.
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
-      rd_addr_q <= axil_req_i.ar.addr[AxilAddrWidth-1:2];
+      rd_sel_q <= ar_sel;
+      rd_log_q <= (ar_sel.area == AreaGlobal) && (ar_sel.word == WordErrLog);
     end
-    if (rd_fetch) begin
-      r_data_q <= view(rd_sel);
+    if (!r_valid_q) begin
+      r_data_q <= view(rd_sel_q);
     end
   end
 
   // WRITE CHANNEL
-  logic      aw_ready_q;
-  logic      w_ready_q;
-  logic      aw_held_q;
-  logic      w_held_q;
-  logic      wr_busy_q;
-  logic      commit_q;
-  logic      b_valid_q;
-  reg_addr_t wr_addr_q;
-  word_t     wr_data_q;
-  strb_t     wr_strb_q;
-  reg_sel_t  wr_sel_q;
-  word_t     wr_value_q;
-  logic      aw_fire;
-  logic      w_fire;
-  logic      b_fire;
-  logic      wr_start;
-  logic      aw_held_d;
-  logic      w_held_d;
-  reg_sel_t  wr_sel;
-  word_t     wr_mask;
+  logic     aw_ready_q;
+  logic     w_ready_q;
+  logic     aw_held_q;
+  logic     w_held_q;
+  logic     wr_busy_q;
+  logic     commit_q;
+  logic     b_valid_q;
+  reg_sel_t wr_addr_sel_q;  // the held write address, decoded
+  word_t    wr_data_q;
+  strb_t    wr_strb_q;
+  reg_sel_t wr_sel_q;
+  word_t    wr_value_q;
+  logic     aw_fire;
+  logic     w_fire;
+  logic     b_fire;
+  logic     wr_start;
+  logic     aw_held_d;
+  logic     w_held_d;
+  reg_sel_t wr_sel;
+  word_t    wr_mask;
 
   assign aw_fire   = axil_req_i.aw_valid && aw_ready_q;
   assign w_fire    = axil_req_i.w_valid && w_ready_q;
@@ -358,7 +362,7 @@ module mo_regs
   assign wr_start  = aw_held_q && w_held_q && !wr_busy_q;
   assign aw_held_d = (aw_held_q && !b_fire) || aw_fire;
   assign w_held_d  = (w_held_q && !b_fire) || w_fire;
-  assign wr_sel    = decode(wr_addr_q);
+  assign wr_sel    = wr_addr_sel_q;
   assign wr_mask   = strobe_mask(wr_strb_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -392,7 +396,7 @@ module mo_regs
   // Strobed bytes replace those of the current value.
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
-      wr_addr_q <= axil_req_i.aw.addr[AxilAddrWidth-1:2];
+      wr_addr_sel_q <= decode(axil_req_i.aw.addr[AxilAddrWidth-1:2]);
     end
     if (w_fire) begin
       wr_data_q <= axil_req_i.w.data;
@@ -426,10 +430,17 @@ module mo_regs
   logic   [             7:0] wr_weight;
   logic   [             7:0] wr_count;
 
-  assign wr_sq_size = sq_cfg_q[wr_sel_q.index].size;
-  assign wr_cq_size = cq_cfg_q[wr_sel_q.index].size;
-  assign wr_sq_enable = sq_cfg_q[wr_sel_q.index].enable;
-  assign wr_cq_enable = cq_cfg_q[wr_sel_q.index].enable;
+  // The addressed queue's size and enable are read when the write starts, to
+  // keep the queue multiplexer off the commit. Only a commit changes them.
+  always_ff @(posedge clk_i) begin
+    if (wr_start) begin
+      wr_sq_size   <= sq_cfg_q[wr_sel.index].size;
+      wr_cq_size   <= cq_cfg_q[wr_sel.index].size;
+      wr_sq_enable <= sq_cfg_q[wr_sel.index].enable;
+      wr_cq_enable <= cq_cfg_q[wr_sel.index].enable;
+    end
+  end
+
   assign wr_ptr = wr_value_q[QueuePtrWidth-1:0];
   assign sq_hit = commit_q && (wr_sel_q.area == AreaSq);
   assign cq_hit = commit_q && (wr_sel_q.area == AreaCq);
@@ -476,7 +487,23 @@ module mo_regs
 
   // TASK MANAGEMENT SLOTS
   // A doorbell reaches recovery in its commit cycle, so a slot whose result lands in
-  // the same cycle is still busy and the doorbell is refused.
+  // the same cycle is still busy and the doorbell is refused. The slot a doorbell
+  // targets is decoded when the write starts, which leaves only the busy check
+  // between the commit and recovery.
+  logic [EscSlot-1:0] tm_db_target_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_db_target_q <= '0;
+    end else if (wr_start) begin
+      for (int unsigned t = 0; t < EscSlot; t++) begin
+        tm_db_target_q[t] <= (wr_sel.area == AreaSlot) &&
+            (wr_sel.slot == slot_t'(t)) && (wr_sel.word == WordTmDoorbell) &&
+            wr_data_q[0] && wr_strb_q[0];
+      end
+    end
+  end
+
   for (genvar t = 0; t < NumTmSlots; t++) begin : gen_slot
     if (t < EscSlot) begin : gen_software
       logic here;
@@ -495,7 +522,7 @@ module mo_regs
         end
       end
 
-      assign tm_doorbell_o[t] = here && tm_db_write;
+      assign tm_doorbell_o[t] = commit_q && tm_db_target_q[t] && !tm_status_i[t].busy;
     end else begin : gen_escalation
       assign slot_req_q[t]    = '0;
       assign tm_doorbell_o[t] = 1'b0;
@@ -753,6 +780,11 @@ module mo_regs
   assert property (ar_ready_q |-> !ar_held_q);
   commit_once_a :
   assert property (commit_q |=> !commit_q);
+  commit_queue_state_a :
+  assert property (commit_q |-> wr_sq_size == sq_cfg_q[wr_sel_q.index].size &&
+                   wr_cq_size == cq_cfg_q[wr_sel_q.index].size &&
+                   wr_sq_enable == sq_cfg_q[wr_sel_q.index].enable &&
+                   wr_cq_enable == cq_cfg_q[wr_sel_q.index].enable);
 
   // Stored values stay in range
   glb_range_a :
@@ -772,6 +804,9 @@ module mo_regs
   assert property (tm_doorbell_o != '0 |-> (tm_doorbell_o & busy) == '0);
   doorbell_software_slot_a :
   assert property (!tm_doorbell_o[EscSlot]);
+  tm_doorbell_decode_a :
+  assert property (tm_doorbell_o == ({NumTmSlots{tm_db_write}} &
+                                     (NumTmSlots'(1) << wr_sel_q.slot) & ~busy));
   doorbell_or_refusal_a :
   assert property (tm_db_write |-> (tm_doorbell_o != '0) != (db_err_valid && db_err.code == ErrTmBusy));
   slot_req_held_a :
