@@ -73,26 +73,32 @@ module mo_regs_errlog
   end
 
   // LOG RING
-  entry_t                  log_q    [Depth];
+  entry_t                  log_q                                          [Depth];
   logic   [  PtrWidth-1:0] wr_ptr_q;
   logic   [  PtrWidth-1:0] rd_ptr_q;
   logic   [CountWidth-1:0] count_q;
   logic                    pop;
-  logic   [CountWidth-1:0] room;
+  logic   [CountWidth-1:0] room_q;  // free slots before this cycle's read
+  logic   [CountWidth-1:0] logged_held;
+  logic   [CountWidth-1:0] logged_popped;
   logic   [CountWidth-1:0] logged;
   logic   [ RankWidth-1:0] lost;
   logic   [    NumSrc-1:0] keep;
 
   assign pop = pop_i && (count_q != '0);
 
-  // A slot freed by this cycle's read is offered to this cycle's events.
-  assign room = CountWidth'(Depth) - count_q + CountWidth'(pop);
-  assign logged = (CountWidth'(total_q) < room) ? CountWidth'(total_q) : room;
+  // A slot freed by this cycle's read is offered to this cycle's events. Both
+  // outcomes of the read are worked out first and the read picks one, because
+  // it arrives late from the register decode.
+  assign logged_held = (CountWidth'(total_q) < room_q) ? CountWidth'(total_q) : room_q;
+  assign logged_popped = (CountWidth'(total_q) <= room_q) ? CountWidth'(total_q) : room_q + 1'b1;
+  assign logged = pop ? logged_popped : logged_held;
   assign lost = total_q - RankWidth'(logged);
 
   always_comb begin
     for (int unsigned s = 0; s < NumSrc; s++) begin
-      keep[s] = ev_valid_q[s] && (CountWidth'(rank_q[s]) < room);
+      keep[s] = ev_valid_q[s] && ((CountWidth'(rank_q[s]) < room_q) ||
+                                  (pop && (CountWidth'(rank_q[s]) == room_q)));
     end
   end
 
@@ -101,10 +107,12 @@ module mo_regs_errlog
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      room_q   <= CountWidth'(Depth);
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrWidth'(logged);
       rd_ptr_q <= rd_ptr_q + PtrWidth'(pop);
       count_q  <= count_q + logged - CountWidth'(pop);
+      room_q   <= room_q - logged + CountWidth'(pop);
     end
   end
 
@@ -121,7 +129,9 @@ module mo_regs_errlog
   // COUNTERS
   // Each saturating counter adds to its low byte only. The upper part and its
   // successor are both held, so a carry out of the low byte picks one instead
-  // of rippling through 32 bits.
+  // of rippling through 32 bits. The successor and the full flag follow the
+  // upper part a cycle later, which holds because a counter adds far less than
+  // a byte in a cycle and two carries are never adjacent.
   localparam int unsigned NumCounters = 3;
   localparam int unsigned CountLowWidth = 8;
   localparam int unsigned CountHighWidth = AxilDataWidth - CountLowWidth;
@@ -171,14 +181,16 @@ module mo_regs_errlog
         high_q[c]      <= '0;
         high_next_q[c] <= CountHighWidth'(1);
         high_full_q[c] <= 1'b0;
-      end else if (carry && high_full_q[c]) begin
-        low_q[c] <= '1;
       end else begin
-        low_q[c] <= low_sum[CountLowWidth-1:0];
-        if (carry) begin
-          high_q[c]      <= high_next_q[c];
-          high_next_q[c] <= high_next_q[c] + 1'b1;
-          high_full_q[c] <= (high_next_q[c] == '1);
+        high_next_q[c] <= high_q[c] + 1'b1;
+        high_full_q[c] <= (high_q[c] == '1);
+        if (carry && high_full_q[c]) begin
+          low_q[c] <= '1;
+        end else begin
+          low_q[c] <= low_sum[CountLowWidth-1:0];
+          if (carry) begin
+            high_q[c] <= high_next_q[c];
+          end
         end
       end
     end
@@ -207,18 +219,28 @@ module mo_regs_errlog
   endclocking
   default disable iff (!rst_ni); count_range_a :
   assert property (count_q <= CountWidth'(Depth));
+  room_a :
+  assert property (room_q == CountWidth'(Depth) - count_q);
   ring_pointers_a :
   assert property (wr_ptr_q == rd_ptr_q + PtrWidth'(count_q));
   nothing_dropped_with_room_a :
-  assert property (CountWidth'(total_q) <= room |-> lost == '0);
+  assert property (CountWidth'(total_q) <= room_q |-> lost == '0);
   err_count_monotonic_a :
   assert property ($stable(err_count_q) || err_count_q > $past(err_count_q));
 
   for (genvar c = 0; c < NumCounters; c++) begin : gen_counter_checks
+    logic [CountHighWidth-1:0] high_last_q;
+
+    always_ff @(posedge clk_i) begin
+      high_last_q <= high_q[c];
+    end
+
     high_next_a :
-    assert property (high_next_q[c] == high_q[c] + 1'b1);
+    assert property (high_last_q == high_q[c] |-> high_next_q[c] == high_q[c] + 1'b1);
     high_full_a :
-    assert property (high_full_q[c] == (high_q[c] == '1));
+    assert property (high_last_q == high_q[c] |-> high_full_q[c] == (high_q[c] == '1));
+    carry_apart_a :
+    assert property (gen_counter[c].carry |=> !gen_counter[c].carry);
   end
 `endif
 
