@@ -292,20 +292,26 @@ The data of a Query write is read through its scatter list as if it were one
 Data Out segment at offset 0 of the expected length, and the Query Request is
 sent the way a Data Out UPIU is:
 
-- Its header leaves only once its data can follow it, and Commands and NOP
-  OUTs behind it in the transmit order may leave first.
+- As for a Data Out UPIU, its header leaves once the first bytes of its data
+  have been read, without waiting for the rest. Commands and NOP OUTs behind
+  it in the transmit order do not wait for its data to be read, so they can
+  leave before it. One Query write at a time waits for its data this way. A
+  second Query write, and everything behind it, waits until the first one's
+  data has been read.
 - While its data is read and sent it holds one of the 32 grants, so it waits
   while all 32 are in use. It does not count against GRANT_LIMIT. The order
   between a Query write and the Data Out of other tags is free.
-- A read error after its header has gone out completes the packet with zero
-  bytes to its declared length and is logged with 0x24 after the read error's
-  own 0x20, as for Data Out. A read error before its header has gone out
-  means the request is never sent. The command then keeps 0x20 as its error
-  code and completes with response 0x83 (not sent), status 0 and residual 0.
+- A read error is handled as for a Data Out segment (error table, 0x24). An
+  error on the first 16 bytes of its data means the request is never sent.
+  After those, the request is either never sent or completed with zero bytes
+  to its declared length and logged with 0x24 after the read error's own
+  0x20 (which of the two is free). A Query write that is never sent keeps
+  0x20 as its error code and completes with response 0x83 (not sent),
+  status 0 and residual 0.
 - A Query write that has not started when its tag becomes aborting is dropped
   like any command not yet sent.
 
-A Query write never takes an RTT: an RTT for it is an RTT on a non-data
+A Query never takes an RTT or a Data In: either is a UPIU on a non-data
 command (0x10).
 
 Scatter list
@@ -775,11 +781,13 @@ is also logged in ERR_LOG.
      - entry lost, tag freed, no further entries written to that CQ until it
        is disabled, logged
      - 0x23
-   * - read error on Data Out after its header has gone out
-     - packet completed with zero bytes to its declared length, the rest of
-       the grant and the command's later grants discarded, logged after the
-       read error's own 0x20 entry, which stays the command's error code. A
-       segment whose header has not gone out is not sent
+   * - read error on the data of a Data Out segment
+     - the rest of the grant and the command's later grants discarded. An
+       error on the segment's first 16 bytes means the segment is not sent.
+       After those, the segment is either not sent or completed with zero
+       bytes to its declared length and logged after the read error's own
+       0x20 entry, which stays the command's error code (which of the two is
+       free)
      - 0x24
 
 The checks are made in this order, and the first failure decides: header cut
@@ -797,8 +805,10 @@ for a receive error that names no tag the log's tag field holds header byte 3.
 
 A Data In or RTT dropped by a check does not move the command's expected
 offset. AXI data and scatter list errors are logged by the DMA (source 2),
-descriptor read errors by the fetcher (source 0) and entry write errors by
-the completion writer (source 3, naming the command's tag).
+descriptor read errors by the fetcher (source 0), entry write errors by
+the completion writer (source 3, naming the command's tag) and the 0x24 entry
+of a Data Out or Query write packet padded after a read error by the RTT
+engine (source 4).
 
 The stream is never stalled by an error, and a command with an error still
 completes once it is answered.
