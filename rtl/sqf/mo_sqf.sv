@@ -37,6 +37,7 @@ module mo_sqf
   localparam int unsigned ReqDepth = 4;  // covers the two address stages and the output
   localparam int unsigned CreditWidth = $clog2(ReqDepth + 1);
   localparam int unsigned IndexShift = $clog2(DescBytes);
+  localparam int unsigned OffsetWidth = QueuePtrWidth + IndexShift;  // bits the index reaches
   localparam int unsigned QueueIdxWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   logic                                room;
@@ -59,7 +60,9 @@ module mo_sqf
   logic                                addr_carry_q;
   logic         [                31:0] addr_high_q;
   logic         [PrefetchIdxWidth-1:0] addr_slot_q;
-  logic         [                32:0] low_sum;
+  logic         [       OffsetWidth:0] offset_sum;
+  logic         [    32-OffsetWidth:0] middle_plus1;
+  logic         [    31-OffsetWidth:0] middle;
   desc_rd_req_t                        req_push;
   logic                                req_push_ready;
   logic         [     CreditWidth-1:0] credit_q;
@@ -121,13 +124,17 @@ module mo_sqf
 
   // ADDRESS
   // The 64-bit add is split at bit 32, with the carry registered between the halves.
+  // In the lower half only the bits that the index reaches are added, and their
+  // carry selects the bits above them or those bits plus one.
   always_ff @(posedge clk_i) begin
     if (pick) begin
       read_slot_q <= reserve_slot;
     end
   end
 
-  assign low_sum = {1'b0, read_base[31:0]} + 33'({read_index, IndexShift'(0)});
+  assign offset_sum   = {1'b0, read_base[OffsetWidth-1:0]} + (OffsetWidth + 1)'({read_index, IndexShift'(0)});
+  assign middle_plus1 = {1'b0, read_base[31:OffsetWidth]} + 1'b1;
+  assign middle       = offset_sum[OffsetWidth] ? middle_plus1[31-OffsetWidth:0] : read_base[31:OffsetWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,8 +146,8 @@ module mo_sqf
 
   always_ff @(posedge clk_i) begin
     if (read_valid) begin
-      addr_low_q   <= low_sum[31:0];
-      addr_carry_q <= low_sum[32];
+      addr_low_q   <= {middle, offset_sum[OffsetWidth-1:0]};
+      addr_carry_q <= offset_sum[OffsetWidth] && middle_plus1[32-OffsetWidth];
       addr_high_q  <= read_base[AddrWidth-1:32];
       addr_slot_q  <= read_slot_q;
     end
@@ -271,6 +278,10 @@ module mo_sqf
   // Invariants
   req_room_a :
   assert property (addr_valid_q |-> req_push_ready);
+  addr_sum_a :
+  assert property (read_valid |=> req_push.addr == $past(
+      read_base + AddrWidth'({read_index, IndexShift'(0)})
+  ));
   credit_range_a :
   assert property (credit_q <= CreditWidth'(ReqDepth));
   credit_balance_a :
