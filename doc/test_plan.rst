@@ -85,6 +85,16 @@ Command path tests added later
    * - ``answer_too_long``
      - a Response declaring 64 KiB of data
      - error 0x15 on its command
+   * - ``query_write_cases``
+     - Query writes of exactly DOUT_SEG over five odd entries and one byte
+       longer, a read error on the first data byte, an RTT naming a Query
+       write, a 64 KiB Query write whose read at byte 60,001 fails late, and
+       Commands, a NOP OUT and a write posted behind a Query write with slow
+       data
+     - data segment in scatter order, 0x05 and 0x83 with nothing sent, 0x20
+       and 0x83 with nothing sent, 0x10 logged, zero fill from the failing
+       read with 0x20 then 0x24 logged, the number of commands that reached
+       the device ahead of the slow Query write
    * - ``counter_carry``
      - 700 late packets and 700 logged errors
      - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log
@@ -254,6 +264,29 @@ the doorbell write to the first beat of the request on the transmit stream.
    * - ``tm_slot_busy_doorbell``
      - second doorbells of busy slots 0 and 3
      - BUSY at once, 0x41 logged with the slot, one request per slot
+   * - ``query_write_abort``
+     - Abort Task naming a Query write that waits for its data, a Logical
+       Unit Reset of its LUN byte next to a sent command, and a Query write
+       that expires while its data read is outstanding
+     - outcome 2 with nothing sent, the reset leaves the Query write alone,
+       the escalated Query write starts at Target Reset, is never sent and
+       ends with 0x81 and error 0x44
+   * - ``tm_abort_races_held_response``
+     - a 64 KiB Data In, the target's Response and a successful Abort Task
+       answer back to back on the link, with AXI writes held or slowed so the
+       Response waits for its response buffer write (R3-3)
+     - the Response answers the command with its own status, not 0x81
+   * - ``tm_timeout_raised``
+     - CMD_TIMEOUT raised from 0 to 1,000 on a command live for 65,552 ticks
+       of 256 cycles (R3-7)
+     - escalation request within 2 ticks, 8 cycles and the walk bound of the
+       write
+   * - ``tm_lu_reset_write_stream``
+     - Logical Unit Reset of LUN 0 while LUN 0 and LUN 1 writes stream 64 KiB
+       Data Out segments
+     - request by the later of 300 cycles and one cycle after the packet on
+       the link, no reset LUN segment starts after it, LUN 1 data intact,
+       LUN 0 writes end with 0x81
    * - ``tm_random``
      - random reads and writes on three queues with random aborts, Query
        Task and resets, backpressure on every port

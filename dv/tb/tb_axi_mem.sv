@@ -153,7 +153,7 @@ module tb_axi_mem (
         if (reads_open >= MaxReads) tb_log::error($sformatf("axi: read accepted with %0d already outstanding", reads_open));
         reads_open++;
         burst.resp = g_cfg.error_for(burst.aligned(), burst.last_byte() + 1, 1'b1);
-        burst.ready_cycle = cycle + longint'(latency(g_cfg.read_latency));
+        burst.ready_cycle = cycle + longint'(latency(g_cfg.read_latency_for(burst.aligned(), burst.last_byte() + 1)));
         read_q.push_back(burst);
       end
       if (rsp_o.r_valid && req_i.r_ready) begin

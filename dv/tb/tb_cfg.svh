@@ -14,6 +14,8 @@ class tb_cfg;
   bit interleave = 1;
   bit axi_must_be_idle;                      // any request is an error while set
   tb_axi_error error_ranges[$];
+  tb_axi_error slow_ranges[$];               // reads here take slow_latency instead
+  int unsigned slow_latency = 3000;
 
   // LINK
   int unsigned tx_ready_percent = 100;
@@ -46,6 +48,20 @@ class tb_cfg;
         return error_ranges[i].resp;
     end
     return 2'b00;
+  endfunction
+
+  function void add_slow(longint unsigned low, longint unsigned size);
+    tb_axi_error range = new();
+    range.low = low;
+    range.high = low + size;
+    range.on_read = 1'b1;
+    slow_ranges.push_back(range);
+  endfunction
+
+  function int unsigned read_latency_for(longint unsigned low, longint unsigned high);
+    foreach (slow_ranges[i])
+      if (low < slow_ranges[i].high && high > slow_ranges[i].low) return slow_latency;
+    return read_latency;
   endfunction
 
   function void set_backpressure(int unsigned ready_percent, int unsigned gap_percent);

@@ -212,11 +212,13 @@ class tb_device;
     cmd.times_sent++;
     commands_seen++;
     tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
+    tb_log::check(!cmd.not_sent, $sformatf("device: %s should never have been sent", cmd.describe()));
     expected_flags = cmd.desc.direction == DirWrite ? 8'h02 : 8'h01;
     expected_data = cmd.desc.direction == DirWrite ? cmd.desc.expected_length : 0;
     tb_log::check(upiu.segment_length() == expected_data && upiu.data_bytes() == expected_data,
                   $sformatf("device: Query Request carries %0d bytes, expected %0d: %s", upiu.data_bytes(), expected_data, upiu.describe()));
-    for (int i = 0; i < int'(expected_data) && i < cmd.write_data.size(); i++) begin
+    if (cmd.lenient_data) cmd.data_out_log.push_back(upiu);
+    for (int i = 0; i < int'(expected_data) && i < cmd.write_data.size() && !cmd.lenient_data; i++) begin
       if (upiu.data(i) != cmd.write_data[i]) begin
         tb_log::error($sformatf("device: Query write byte %0d is 0x%02x, expected 0x%02x", i, upiu.data(i), cmd.write_data[i]));
         break;

@@ -49,6 +49,11 @@ class tb_perf_monitor;
   longint unsigned dout_first;
   longint unsigned dout_last;
   bit dout_seen;
+  bit log_tx;                                // keep every transmitted packet
+  longint unsigned watch_low;                // first AW into this range is timed
+  longint unsigned watch_high;
+  longint unsigned watch_aw_cycle;
+  packet_t tx_packets[$];
 
   // MEMORY READ LATENCY
   read_t read_issued[16][$];                 // AR handshakes by ID, oldest first
@@ -104,6 +109,8 @@ class tb_perf_monitor;
       read_started = '{default: 1'b0};
       return;
     end
+    if (req.aw_valid && rsp.aw_ready && watch_aw_cycle == 0 && req.aw.addr + 64'd256 > watch_low && req.aw.addr < watch_high)
+      watch_aw_cycle = cycle;
     if (req.r_ready && rsp.r_valid) begin
       int id = int'(rsp.r.id);
       if (!read_started[id] && read_issued[id].size() > 0) begin
@@ -152,6 +159,12 @@ class tb_perf_monitor;
         tx_start = cycle;
       end
       if (tx_beat == 1) tx_length = tx_data[31:0];
+      if (log_tx && tx_beat == 0) tx_packets.push_back('{kind: tx_data[7:0], tag: tx_data[31:24], first_cycle: cycle,
+                                                         last_cycle: 0, beats: 0});
+      if (log_tx && tx_packets.size() > 0) begin
+        tx_packets[$].beats++;
+        if (tx_last) tx_packets[$].last_cycle = cycle;
+      end
       if (tx_type == TypeDataOut) begin
         if (enabled) begin
           dout_beats++;

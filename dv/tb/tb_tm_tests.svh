@@ -58,6 +58,11 @@ class tb_tm_tests extends tb_tests;
       "tm_query_task": tm_query_task();
       "tm_slot_busy_doorbell": tm_slot_busy_doorbell();
       "tm_random": tm_random();
+      "tm_abort_races_held_response": tm_abort_races_held_response();
+      "tm_timeout_raised": tm_timeout_raised();
+      "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
+      "query_write_cases": query_write_cases();
+      "query_write_abort": query_write_abort();
       default: super.run(name);
     endcase
   endtask
@@ -1194,4 +1199,7 @@ class tb_tm_tests extends tb_tests;
     tb_log::info($sformatf("tm_random: %0d requests aborted %0d tasks", requests, device.tasks_aborted));
     tb_log::check(requests > 0 && device.tasks_aborted > 0, "no request aborted anything");
   endtask
+
+  `include "tb_query_tests.svh"
+  `include "tb_tm_race_tests.svh"
 endclass

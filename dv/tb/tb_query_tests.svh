@@ -1,0 +1,237 @@
+  // QUERY WRITE HELPERS
+  function tb_cmd query_write(int sq, bit [7:0] lun, int unsigned lengths[$], int unsigned response_length = 64);
+    tb_cmd cmd = host.query(sq, lun, 8'h81, response_length);
+    cmd.desc.direction = DirWrite;
+    foreach (lengths[e]) cmd.desc.expected_length += lengths[e];
+    small_scatter(cmd, lengths);
+    return cmd;
+  endfunction
+
+  function void random_lengths(int unsigned total, int unsigned longest, ref int unsigned lengths[$]);
+    int unsigned left = total;
+    lengths.delete();
+    while (left > 0) begin
+      int unsigned length = rng.range(1, longest);
+      if (length > left) length = left;
+      lengths.push_back(length);
+      left -= length;
+    end
+  endfunction
+
+  function void slow_entries(tb_cmd cmd);
+    foreach (cmd.entries[e]) g_cfg.add_slow(cmd.entries[e].address, 64'(cmd.entries[e].length));
+  endfunction
+
+  // Waits until every posted descriptor of the queue has been read.
+  task wait_fetched(int sq);
+    int unsigned polls = 0;
+    while (host.sq_freed[sq] != host.sq_posted[sq] && polls < 2000) begin
+      host.read_sq_head(sq);
+      polls++;
+    end
+    tb_log::check(host.sq_freed[sq] == host.sq_posted[sq], $sformatf("SQ %0d descriptors not read after %0d polls", sq, polls));
+  endtask
+
+  task wait_sent(tb_cmd cmd, int unsigned max_cycles);
+    for (int unsigned i = 0; i < max_cycles && cmd.times_sent == 0; i++) @(negedge vif.clk);
+  endtask
+
+  // QUERY WRITE CASES
+  task query_write_cases();
+    localparam int unsigned SmallSegment = 512;
+    localparam int unsigned ErrorOffset = 60001;
+    int unsigned lengths[$];
+    tb_cmd exact;
+    tb_cmd longer;
+    tb_cmd early_error;
+    tb_cmd rtt_target;
+    tb_cmd late_error;
+    tb_cmd flowing;
+    tb_cmd behind[$];
+    tb_cmd second;
+    tb_cmd last;
+    int unsigned cycles = 0;
+    tb_dev_task task_state;
+    int unsigned passed;
+    bit [7:0] tag;
+
+    check_reset_values();
+    set_limits(256, SmallSegment, 4);
+    host.setup_cq(0, 64, 1'b0);
+    host.setup_sq(0, 0, 16);
+    host.set_tm_cq(0);
+    host.enable();
+    host.start_service();
+
+    // Exactly DOUT_SEG over five odd entries, one byte longer, and a read
+    // error on the first data byte, which stops the request before its header
+    exact = query_write(0, 8'h00, '{1, 77, 200, 3, 231});
+    longer = query_write(0, 8'h00, '{256, 257});
+    longer.not_sent = 1'b1;
+    longer.expected_error = 8'h05;
+    early_error = query_write(0, 8'h00, '{100, 412});
+    early_error.not_sent = 1'b1;
+    early_error.expected_error = 8'h20;
+    g_cfg.add_error(early_error.entries[0].address, 1, 2'b10, 1'b1, 1'b0);
+    host.submit(exact);
+    host.submit(longer);
+    host.submit(early_error);
+    wait_completed(exact);
+    wait_completed(longer);
+    wait_completed(early_error);
+    expect_log(8'h20, -1, 1, 2, "a read error on the first data of a Query write");
+    tb_log::check(early_error.times_sent == 0 && longer.times_sent == 0, "a Query write that must not be sent reached the device");
+    g_cfg.error_ranges.delete();
+
+    // RTT for a Query write tag
+    rtt_target = query_write(0, 8'h00, '{19, 237});
+    rtt_target.manual = 1'b1;
+    rtt_target.expected_error = 8'h10;
+    host.submit(rtt_target);
+    wait_task(rtt_target, task_state);
+    device.push(tb_device::stray(TypeRtt, task_state.lun, task_state.tag, 0, 256));
+    wait_delivered();
+    expect_log(8'h10, task_state.tag, 1, 1, "an RTT for a Query write");
+    device.push(device.make_answer(task_state));
+    wait_completed(rtt_target);
+
+    // A read error late in a 64 KiB Query write. The failing read is slow, so
+    // the header and most of the data have left when it returns.
+    set_segment(65536);
+    random_lengths(65536, 9000, lengths);
+    late_error = query_write(0, 8'h00, lengths);
+    late_error.lenient_data = 1'b1;
+    late_error.response_dropped = 1'b1;
+    late_error.expected_error = 8'h20;
+    g_cfg.add_error(late_error.address_of(ErrorOffset), 1, 2'b10, 1'b1, 1'b0);
+    g_cfg.add_slow(late_error.address_of(ErrorOffset), 1);
+    host.submit(late_error);
+    wait_sent(late_error, 40000);
+    tb_log::check(late_error.times_sent == 1, "a 64 KiB Query write with a slow read error at its end never reached the device");
+    if (late_error.times_sent == 1) begin
+      tb_upiu packet = late_error.data_out_log[0];
+      int unsigned bad = 0;
+      string first_bad = "";
+      tag = packet.tag();
+      for (int unsigned b = 0; b < packet.data_bytes(); b++) begin
+        bit [7:0] value = packet.data(int'(b));
+        bit [7:0] source = late_error.write_data[b];
+        bit wrong;
+        if (b >= ErrorOffset) wrong = value != 8'h00;
+        else if (b + 256 <= ErrorOffset) wrong = value != source;
+        else wrong = value != source && value != 8'h00;
+        if (wrong && bad == 0) first_bad = $sformatf(", first at byte %0d: 0x%02x, source 0x%02x", b, value, source);
+        if (wrong) bad++;
+      end
+      tb_log::check(bad == 0, $sformatf("Query write data: %0d bytes neither the source data nor the zero fill after the error at %0d%s",
+                                        bad, ErrorOffset, first_bad));
+      wait_completed(late_error);
+      expect_log(8'h20, tag, 1, 2, "a read error after the Query Request header");
+      expect_log(8'h24, tag, 1, 4, "the zero fill of a Query Request");
+    end
+    g_cfg.error_ranges.delete();
+    g_cfg.slow_ranges.delete();
+
+    // Commands and a NOP OUT behind a Query write whose data is slow leave
+    // first. A second Query write waits for the first one's data, and so
+    // does the Command behind it.
+    set_segment(8192);
+    flowing = query_write(0, 8'h00, '{1000, 3000, 4192});
+    slow_entries(flowing);
+    g_cfg.slow_latency = 4000;
+    host.submit(flowing, 1'b0);
+    behind.push_back(host.test_unit_ready(0, 8'h01, 32));
+    behind.push_back(host.read10(0, 8'h01, take_lba(1), 1, 32));
+    behind.push_back(host.nop_out(0, 8'h02, 32));
+    behind.push_back(host.write10(0, 8'h03, take_lba(1), 1, 32));
+    behind.push_back(host.test_unit_ready(0, 8'h04, 32));
+    second = query_write(0, 8'h00, '{64, 136});
+    last = host.test_unit_ready(0, 8'h05, 32);
+    foreach (behind[i]) host.submit(behind[i], 1'b0);
+    host.submit(second, 1'b0);
+    host.submit(last, 1'b0);
+    host.ring(0);
+    while (flowing.times_sent == 0 && last.times_sent == 0 && cycles < 40000) begin
+      @(negedge vif.clk);
+      cycles++;
+    end
+    passed = 0;
+    foreach (behind[i]) if (behind[i].times_sent > 0) passed++;
+    $display("measure query_write_cases commands_ahead_of_slow_query_write=%0d of %0d", passed, behind.size());
+    tb_log::check(passed == behind.size(), $sformatf("%0d of %0d commands behind a Query write with slow data left before it",
+                                                     passed, behind.size()));
+    tb_log::check(flowing.times_sent == 1 && last.times_sent == 0 && second.times_sent == 0,
+                  "a second Query write or the Command behind it left before the first Query write's data was read");
+    g_cfg.slow_ranges.delete();
+
+    finish_tm(400000);
+    expect_log_empty("Query write cases");
+  endtask
+
+  // QUERY WRITE WAITING FOR ITS DATA AT AN ABORT OR RESET
+  // Abort Task of a Query ends locally and resets scope only commands that
+  // were sent, so the Query write goes on. An escalated Query write is scoped
+  // by Target Reset before it is sent and is dropped.
+  task query_write_abort();
+    tb_cmd query;
+    tb_cmd held;
+    tm_setup();
+    g_cfg.slow_latency = 3000;
+
+    // Abort Task
+    query = query_write(0, 8'h00, '{1000, 2001, 1095});
+    slow_entries(query);
+    host.submit(query);
+    wait_fetched(0);
+    repeat (300) @(negedge vif.clk);
+    tb_log::check(query.times_sent == 0, "a Query write left before its data was read");
+    host.ring_slot_for(0, TmFunctionAbortTask, query);
+    void'(model.expect_tm_for(0, TmFunctionAbortTask, query, ResponseNotFound));
+    wait_slot_idle(0);
+    expect_slot(0, ResponseNotFound, "an Abort Task naming a waiting Query write");
+    tb_log::check(device.tm_count(0) == 0, "an Abort Task naming a Query reached the link");
+    wait_completed(query, 40000);
+    tb_log::check(query.times_sent == 1 && !model.engine_answered(query), "the Query write did not end with its own answer");
+    g_cfg.slow_ranges.delete();
+
+    // Logical Unit Reset of the Query's LUN byte, with a sent SCSI command
+    device.held_luns[2] = 1'b1;
+    held = host.test_unit_ready(0, 8'h02, 32);
+    submit_held('{held});
+    query = query_write(0, 8'h02, '{4096});
+    slow_entries(query);
+    host.submit(query);
+    wait_fetched(0);
+    repeat (300) @(negedge vif.clk);
+    tb_log::check(query.times_sent == 0, "a Query write left before its data was read");
+    host.ring_slot(1, TmFunctionLuReset, 8'h02);
+    void'(model.expect_tm(1, TmFunctionLuReset));
+    wait_slot_idle(1);
+    expect_slot(1, TmServiceComplete, "a Logical Unit Reset next to a waiting Query write");
+    device.release_lun(8'h02);
+    wait_completed(held);
+    wait_completed(query, 40000);
+    tb_log::check(model.engine_answered(held), "the sent SCSI command escaped the reset");
+    tb_log::check(query.times_sent == 1 && !model.engine_answered(query), "the Query write did not end with its own answer");
+    g_cfg.slow_ranges.delete();
+
+    // Escalation of a Query write still waiting for its data
+    set_timers(256, 4, 64);
+    g_cfg.slow_latency = 20000;
+    query = query_write(0, 8'h00, '{333, 3000});
+    slow_entries(query);
+    query.expected_error = 8'h44;
+    model.expect_engine_answer(query, ResponseAborted);
+    void'(model.expect_tm_for(EscalationSlot, TmFunctionTargetReset, query));
+    host.submit(query);
+    wait_completed(query, 60000);
+    tb_log::check(query.times_sent == 0, "an escalated Query write was sent after its Target Reset scoped it");
+    expect_log(8'h44, -1, -1, SourceRecovery, "the timeout of a waiting Query write");
+    set_timers(256, 0, 1024);
+    g_cfg.slow_ranges.delete();
+
+    finish_tm(200000);
+    tb_log::check(device.tm_count(EscalationSlot) == 1 && device.last_tm(EscalationSlot).function_code == TmFunctionTargetReset,
+                  "escalation of a Query did not start at Target Reset");
+    expect_log_empty("aborts and resets next to Query writes");
+  endtask
