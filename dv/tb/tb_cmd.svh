@@ -15,6 +15,7 @@ class tb_cmd;
 
   // EXPECTED OUTCOME
   bit not_sent;                              // stopped by the descriptor checks
+  bit may_stay_unsent;                       // either never sent or sent, decided by the engine
   bit [7:0] expected_error;
   bit [7:0] allowed_errors[$];               // any of these, when not empty
   bit any_transfer;                          // data amount not predicted
@@ -32,6 +33,10 @@ class tb_cmd;
   int unsigned expected_transfer;
 
   bit completed;
+
+  function bit unsent();
+    return not_sent || (may_stay_unsent && times_sent == 0);
+  endfunction
 
   function bit [7:0] opcode();
     return desc.opaque[0];

@@ -70,7 +70,7 @@ class tb_model;
     residual = 32'h0;
     if (engine_answer.exists(cmd.serial)) begin
       response = engine_answer[cmd.serial];
-    end else if (cmd.not_sent) begin
+    end else if (cmd.unsent()) begin
       response = ResponseNotSent;
     end else if (cmd.answer == null) begin
       tb_log::error($sformatf("model: completion for %s, which the device never answered", cmd.describe()));
@@ -126,10 +126,10 @@ class tb_model;
     tb_log::check(entry.flags == flags, $sformatf("model: %s flags 0x%02x, expected 0x%02x", where, entry.flags, flags));
     tb_log::check(entry.residual == residual, $sformatf("model: %s residual %0d, expected %0d", where, entry.residual, residual));
 
-    if (!cmd.not_sent && !cmd.any_transfer && cmd.desc.direction == DirWrite)
+    if (!cmd.unsent() && !cmd.any_transfer && cmd.desc.direction == DirWrite)
       tb_log::check(cmd.data_out_bytes == cmd.expected_transfer,
                     $sformatf("model: %s completed after %0d of %0d Data Out bytes", where, cmd.data_out_bytes, cmd.expected_transfer));
-    if (!cmd.not_sent && !cmd.any_transfer && cmd.desc.direction == DirRead)
+    if (!cmd.unsent() && !cmd.any_transfer && cmd.desc.direction == DirRead)
       tb_log::check(cmd.read_data.size() == cmd.expected_transfer,
                     $sformatf("model: %s completed after %0d of %0d Data In bytes", where, cmd.read_data.size(), cmd.expected_transfer));
 
@@ -166,7 +166,7 @@ class tb_model;
     end
 
     response_bytes = 0;
-    if (!cmd.not_sent && !cmd.response_dropped && !engine_answer.exists(cmd.serial) && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
+    if (!cmd.unsent() && !cmd.response_dropped && !engine_answer.exists(cmd.serial) && cmd.answer != null && cmd.answer.kind() != TypeNopIn)
       response_bytes = cmd.answer.bytes.size();
     for (int unsigned i = 0; i < cmd.desc.response_length; i++) begin
       longint unsigned address = cmd.desc.response_address + 64'(i);

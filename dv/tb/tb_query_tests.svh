@@ -50,7 +50,7 @@
     tb_cmd behind[$];
     tb_cmd second;
     tb_cmd last;
-    int unsigned cycles = 0;
+    int unsigned cycles;
     tb_dev_task task_state;
     int unsigned passed;
     bit [7:0] tag;
@@ -83,7 +83,7 @@
     tb_log::check(early_error.times_sent == 0 && longer.times_sent == 0, "a Query write that must not be sent reached the device");
     g_cfg.error_ranges.delete();
 
-    // RTT for a Query write tag
+    // RTT and Data In for a Query write tag
     rtt_target = query_write(0, 8'h00, '{19, 237});
     rtt_target.manual = 1'b1;
     rtt_target.expected_error = 8'h10;
@@ -92,22 +92,31 @@
     device.push(tb_device::stray(TypeRtt, task_state.lun, task_state.tag, 0, 256));
     wait_delivered();
     expect_log(8'h10, task_state.tag, 1, 1, "an RTT for a Query write");
+    device.push(tb_device::stray(TypeDataIn, task_state.lun, task_state.tag, 0, 64));
+    wait_delivered();
+    expect_log(8'h10, task_state.tag, 1, 1, "a Data In for a Query write");
     device.push(device.make_answer(task_state));
     wait_completed(rtt_target);
 
-    // A read error late in a 64 KiB Query write. The failing read is slow, so
-    // the header and most of the data have left when it returns.
+    // A read error late in a 64 KiB Query write, returned late. The engine
+    // either never sends the request or pads it with zeros from the error on.
     set_segment(65536);
     random_lengths(65536, 9000, lengths);
     late_error = query_write(0, 8'h00, lengths);
+    late_error.manual = 1'b1;
     late_error.lenient_data = 1'b1;
+    late_error.may_stay_unsent = 1'b1;
     late_error.response_dropped = 1'b1;
     late_error.expected_error = 8'h20;
     g_cfg.add_error(late_error.address_of(ErrorOffset), 1, 2'b10, 1'b1, 1'b0);
     g_cfg.add_slow(late_error.address_of(ErrorOffset), 1);
     host.submit(late_error);
-    wait_sent(late_error, 40000);
-    tb_log::check(late_error.times_sent == 1, "a 64 KiB Query write with a slow read error at its end never reached the device");
+    cycles = 0;
+    while (late_error.times_sent == 0 && !late_error.completed && cycles < 60000) begin
+      @(negedge vif.clk);
+      cycles++;
+    end
+    tb_log::check(late_error.times_sent == 1 || late_error.completed, "a 64 KiB Query write with a late read error neither sent nor completed");
     if (late_error.times_sent == 1) begin
       tb_upiu packet = late_error.data_out_log[0];
       int unsigned bad = 0;
@@ -125,10 +134,17 @@
       end
       tb_log::check(bad == 0, $sformatf("Query write data: %0d bytes neither the source data nor the zero fill after the error at %0d%s",
                                         bad, ErrorOffset, first_bad));
+      wait_task(late_error, task_state);
+      device.push(device.make_answer(task_state));
       wait_completed(late_error);
       expect_log(8'h20, tag, 1, 2, "a read error after the Query Request header");
       expect_log(8'h24, tag, 1, 4, "the zero fill of a Query Request");
+    end else begin
+      wait_completed(late_error);
+      expect_log(8'h20, -1, 1, 2, "a late read error of a Query write never sent");
     end
+    tb_log::info($sformatf("query_write_cases: Query write with a read error at byte %0d %s", ErrorOffset,
+                           late_error.times_sent == 1 ? "sent padded with zeros" : "not sent"));
     g_cfg.error_ranges.delete();
     g_cfg.slow_ranges.delete();
 
@@ -151,12 +167,18 @@
     host.submit(second, 1'b0);
     host.submit(last, 1'b0);
     host.ring(0);
+    cycles = 0;
     while (flowing.times_sent == 0 && last.times_sent == 0 && cycles < 40000) begin
       @(negedge vif.clk);
       cycles++;
     end
     passed = 0;
-    foreach (behind[i]) if (behind[i].times_sent > 0) passed++;
+    foreach (behind[i]) begin
+      if (behind[i].times_sent > 0) passed++;
+      else tb_log::info($sformatf("query_write_cases: %s had not reached the device when the slow Query write did", behind[i].describe()));
+    end
+    tb_log::info($sformatf("query_write_cases: at the slow Query write's arrival the second Query write was %0s and the Command behind it %0s",
+                           second.times_sent > 0 ? "sent" : "not sent", last.times_sent > 0 ? "sent" : "not sent"));
     $display("measure query_write_cases commands_ahead_of_slow_query_write=%0d of %0d", passed, behind.size());
     tb_log::check(passed == behind.size(), $sformatf("%0d of %0d commands behind a Query write with slow data left before it",
                                                      passed, behind.size()));

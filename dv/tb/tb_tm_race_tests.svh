@@ -146,6 +146,7 @@
     tb_cmd reset_lun[$];
     tb_cmd stream_lun[$];
     int reset_tags[$];
+    tb_dev_task unit_ready;
     longint unsigned doorbell;
     longint unsigned deadline;
     longint unsigned request_at = 0;
@@ -165,8 +166,8 @@
     device.grant_sizes = '{131072, 65536, 196608};
     g_perf_monitor.log_tx = 1'b1;
 
-    for (int i = 0; i < 4; i++) stream_lun.push_back(host.write10(1, 8'h01, take_lba(64), 64, 32));
-    for (int i = 0; i < 2; i++) reset_lun.push_back(host.write10(0, 8'h00, take_lba(128), 128, 32));
+    for (int i = 0; i < 4; i++) stream_lun.push_back(host.write10(1, 8'h01, take_lba(32), 32, 32));
+    for (int i = 0; i < 2; i++) reset_lun.push_back(host.write10(0, 8'h00, take_lba(64), 64, 32));
     reset_lun.push_back(host.test_unit_ready(0, 8'h00, 32));
     device.held_luns[0] = 1'b1;
     foreach (reset_lun[i]) host.submit(reset_lun[i]);
@@ -175,20 +176,22 @@
       tb_dev_task task_state;
       wait_task(reset_lun[i], task_state);
       reset_tags.push_back(int'(task_state.tag));
+      unit_ready = task_state;
     end
 
     // LUN 0 streams too, its TEST UNIT READY stays unanswered, and the reset
-    // is rung once 300 KiB have left.
+    // is rung once 200 KiB have left.
     device.release_lun(8'h00);
-    device.find(reset_lun[2]).held = 1'b1;
+    unit_ready.held = 1'b1;
     do begin
       @(negedge vif.clk);
       streamed = 0;
       foreach (stream_lun[i]) streamed += stream_lun[i].data_out_bytes;
       foreach (reset_lun[i]) streamed += reset_lun[i].data_out_bytes;
-    end while (streamed < 300 * 1024);
+    end while (streamed < 200 * 1024);
     tb_log::check(device.live.num() == 7, $sformatf("%0d of 7 commands live at the reset", device.live.num()));
     host.ring_slot(slot, TmFunctionLuReset, 8'h00);
+    @(negedge vif.clk);
     doorbell = g_perf_monitor.cycle - longint'($floor(($realtime - host.slot_rung_at[slot]) / period));
     void'(model.expect_tm(slot, TmFunctionLuReset));
     wait_slot_idle(slot, 40000);
