@@ -170,6 +170,7 @@
     for (int i = 0; i < 2; i++) reset_lun.push_back(host.write10(0, 8'h00, take_lba(64), 64, 32));
     reset_lun.push_back(host.test_unit_ready(0, 8'h00, 32));
     device.held_luns[0] = 1'b1;
+    device.held_luns[1] = 1'b1;
     foreach (reset_lun[i]) host.submit(reset_lun[i]);
     foreach (stream_lun[i]) host.submit(stream_lun[i]);
     foreach (reset_lun[i]) begin
@@ -178,17 +179,22 @@
       reset_tags.push_back(int'(task_state.tag));
       unit_ready = task_state;
     end
+    foreach (stream_lun[i]) begin
+      tb_dev_task task_state;
+      wait_task(stream_lun[i], task_state);
+    end
 
-    // LUN 0 streams too, its TEST UNIT READY stays unanswered, and the reset
-    // is rung once 200 KiB have left.
+    // Both LUNs stream, the TEST UNIT READY stays unanswered, and the reset
+    // is rung once the first 64 KiB segment has arrived, so no write is done.
     device.release_lun(8'h00);
+    device.release_lun(8'h01);
     unit_ready.held = 1'b1;
     do begin
       @(negedge vif.clk);
       streamed = 0;
       foreach (stream_lun[i]) streamed += stream_lun[i].data_out_bytes;
       foreach (reset_lun[i]) streamed += reset_lun[i].data_out_bytes;
-    end while (streamed < 200 * 1024);
+    end while (streamed < 65536);
     tb_log::check(device.live.num() == 7, $sformatf("%0d of 7 commands live at the reset", device.live.num()));
     host.ring_slot(slot, TmFunctionLuReset, 8'h00);
     @(negedge vif.clk);
