@@ -150,16 +150,17 @@
 
     // Commands and a NOP OUT behind a Query write whose data is slow leave
     // first. A second Query write waits for the first one's data, and so
-    // does the Command behind it.
+    // does the Command behind it. The commands carry no data, because a
+    // scatter list read may wait behind the slow read in AXI ID order.
     set_segment(8192);
     flowing = query_write(0, 8'h00, '{1000, 3000, 4192});
     slow_entries(flowing);
     g_cfg.slow_latency = 4000;
     host.submit(flowing, 1'b0);
     behind.push_back(host.test_unit_ready(0, 8'h01, 32));
-    behind.push_back(host.read10(0, 8'h01, take_lba(1), 1, 32));
+    behind.push_back(host.verify10(0, 8'h01, take_lba(1), 1, 32));
     behind.push_back(host.nop_out(0, 8'h02, 32));
-    behind.push_back(host.write10(0, 8'h03, take_lba(1), 1, 32));
+    behind.push_back(host.test_unit_ready(0, 8'h83, 32));
     behind.push_back(host.test_unit_ready(0, 8'h04, 32));
     second = query_write(0, 8'h00, '{64, 136});
     last = host.test_unit_ready(0, 8'h05, 32);
