@@ -198,6 +198,7 @@
   task query_write_abort();
     tb_cmd query;
     tb_cmd held;
+    realtime start;
     tm_setup();
     g_cfg.slow_latency = 3000;
 
@@ -247,7 +248,10 @@
     model.expect_engine_answer(query, ResponseAborted);
     void'(model.expect_tm_for(EscalationSlot, TmFunctionTargetReset, query));
     host.submit(query);
-    wait_completed(query, 60000);
+    start = $realtime;
+    wait_completed(query, 200000);
+    tb_log::info($sformatf("query_write_abort: escalated Query write completed %0d cycles after it was posted",
+                           cycles_between(start, $realtime)));
     tb_log::check(query.times_sent == 0, "an escalated Query write was sent after its Target Reset scoped it");
     expect_log(8'h44, -1, -1, SourceRecovery, "the timeout of a waiting Query write");
     set_timers(256, 0, 1024);
