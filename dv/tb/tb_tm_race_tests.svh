@@ -1,15 +1,16 @@
   // ABORT AGAINST A RESPONSE WHOSE BUFFER WRITE IS HELD
-  // Traffic ahead of the target's Response (a 64 KiB Data In, or Responses
-  // of other commands with sense data) keeps the response buffer writes busy
+  // Traffic ahead of the target's Response (a 64 KiB Data In, or up to 24
+  // Responses of other commands) keeps the response buffer writes busy
   // while AXI writes are held or slowed, so the target's Response can wait
   // for its buffer write while the Task Management Response right behind it
   // is received. The Response came first on the link, so it answers the
   // command. A round opens the window when the target's response buffer
   // write is issued after the Task Management Response has been received.
   task tm_abort_races_held_response();
-    int unsigned ahead[$] = '{0, 0, 1, 3, 3, 6};               // 0 for a Data In, else Responses
-    int unsigned aw_ready[$] = '{0, 5, 0, 0, 100, 0};
-    int unsigned write_latency[$] = '{150, 600, 150, 150, 3000, 1500};
+    int unsigned ahead[$] = '{0, 0, 1, 3, 3, 6, 12, 24, 24};  // 0 for a Data In, else Responses
+    int unsigned aw_ready[$] = '{0, 5, 0, 0, 100, 0, 0, 0, 2};
+    int unsigned write_latency[$] = '{150, 600, 150, 150, 3000, 1500, 150, 150, 1500};
+    bit sense_ahead[$] = '{0, 0, 1, 1, 1, 1, 0, 0, 0};          // Responses ahead carry 2,000 bytes
     int unsigned opened = 0;
     tm_setup();
     device.tm_policy[0] = TmAnswerManual;
@@ -27,7 +28,7 @@
       end else begin
         repeat (ahead[r]) begin
           tb_cmd other = host.test_unit_ready(0, 8'h01, 2048);
-          other.plan = PlanCheck;
+          if (sense_ahead[r]) other.plan = PlanCheck;
           others.push_back(other);
         end
       end
@@ -62,7 +63,7 @@
         foreach (other_tasks[i]) begin
           bit [7:0] sense[$];
           for (int b = 0; b < 2000; b++) sense.push_back(8'(b * 5 + i));
-          other_tasks[i].answer.set_data(sense);
+          if (sense_ahead[r]) other_tasks[i].answer.set_data(sense);
           device.push(device.make_answer(other_tasks[i]));
         end
       end
