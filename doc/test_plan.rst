@@ -6,7 +6,9 @@ testbench (``dv/tb``). A behavioural device model serves LUNs and W-LUNs,
 and a transaction-level reference model written from ``doc/interface.rst``
 predicts every completion entry and the host memory image. The memory model
 applies a write only when it returns the write response, so an entry that
-overtakes its data is caught when the entry is checked. The tests run in
+overtakes its data is caught when the entry is checked. Reads of chosen
+address ranges can be given a longer latency, which holds one command's data
+back while other traffic flows. The tests run in
 Verilator with assertions on and in the simulator, four-state and from a
 random two-state start. The DMA and the common parts also have unit benches
 (``dv/unit``).
