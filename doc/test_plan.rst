@@ -90,14 +90,16 @@ Command path tests added later
    * - ``query_write_cases``
      - Query writes of exactly DOUT_SEG over five odd entries and one byte
        longer, a read error on the first data byte, an RTT and a Data In
-       naming a Query write, a 64 KiB Query write whose read at byte 60,001
-       fails late, and commands without data posted behind a Query write
-       with slow data, followed by a second Query write and a Command
+       naming a Query write, a Data In naming a Query read, a 64 KiB Query
+       write whose read at byte 60,001 fails late, and commands without data
+       posted behind a Query write with slow data, followed by a second
+       Query write and a Command
      - data segment in scatter order, 0x05 and 0x83 with nothing sent, 0x20
-       and 0x83 with nothing sent, 0x10 logged twice, either outcome of the
-       late error (not sent, or zeros from the failing read with 0x20 then
-       0x24 logged), the commands ahead of the slow Query write, the second
-       Query write and its Command behind it
+       and 0x83 with nothing sent, 0x10 logged three times and the Query
+       read's response buffer holding only its Query Response, either
+       outcome of the late error (not sent, or zeros from the failing read
+       with 0x20 then 0x24 logged), the commands ahead of the slow Query
+       write, the second Query write and its Command behind it
    * - ``counter_carry``
      - 700 late packets and 700 logged errors
      - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log

@@ -45,6 +45,7 @@
     tb_cmd longer;
     tb_cmd early_error;
     tb_cmd rtt_target;
+    tb_cmd query_read;
     tb_cmd late_error;
     tb_cmd flowing;
     tb_cmd behind[$];
@@ -97,6 +98,18 @@
     expect_log(8'h10, task_state.tag, 1, 1, "a Data In for a Query write");
     device.push(device.make_answer(task_state));
     wait_completed(rtt_target);
+
+    // Data In for a Query read tag, which lands nowhere
+    query_read = host.query(0, 8'h00, 8'h01, 96);
+    query_read.manual = 1'b1;
+    query_read.expected_error = 8'h10;
+    host.submit(query_read);
+    wait_task(query_read, task_state);
+    device.push(tb_device::stray(TypeDataIn, task_state.lun, task_state.tag, 0, 64));
+    wait_delivered();
+    expect_log(8'h10, task_state.tag, 1, 1, "a Data In for a Query read");
+    device.push(device.make_answer(task_state));
+    wait_completed(query_read);
 
     // A read error late in a 64 KiB Query write, returned late. The engine
     // either never sends the request or pads it with zeros from the error on.
