@@ -92,8 +92,9 @@ Command path tests added later
        longer, a read error on the first data byte, an RTT and a Data In
        naming a Query write, a Data In naming a Query read, a 64 KiB Query
        write whose read at byte 60,001 fails late, and commands without data
-       posted behind a Query write with slow data, followed by a second
-       Query write and a Command
+       made ready behind a Query write with slow data, followed by a second
+       Query write and a Command ready behind it (each step posted once the
+       scatter list read before it has returned)
      - data segment in scatter order, 0x05 and 0x83 with nothing sent, 0x20
        and 0x83 with nothing sent, 0x10 logged three times and the Query
        read's response buffer holding only its Query Response, either

@@ -160,6 +160,7 @@ module tb_axi_mem (
         read_beats++;
         r_burst.beat++;
         if (r_burst.beat == r_burst.beats) begin
+          if (r_burst.aligned() < g_cfg.watch_read_high && r_burst.last_byte() >= g_cfg.watch_read_low) g_cfg.watch_read_done = 1'b1;
           foreach (read_q[i]) if (read_q[i] == r_burst) begin
             read_q.delete(i);
             break;

@@ -16,6 +16,9 @@ class tb_cfg;
   tb_axi_error error_ranges[$];
   tb_axi_error slow_ranges[$];               // reads here take slow_latency instead
   int unsigned slow_latency = 3000;
+  longint unsigned watch_read_low;           // set when a read of this range has returned
+  longint unsigned watch_read_high;
+  bit watch_read_done;
 
   // LINK
   int unsigned tx_ready_percent = 100;
@@ -62,6 +65,12 @@ class tb_cfg;
     foreach (slow_ranges[i])
       if (low < slow_ranges[i].high && high > slow_ranges[i].low) return slow_latency;
     return read_latency;
+  endfunction
+
+  function void watch_read(longint unsigned low, longint unsigned size);
+    watch_read_low = low;
+    watch_read_high = low + size;
+    watch_read_done = 1'b0;
   endfunction
 
   function void set_backpressure(int unsigned ready_percent, int unsigned gap_percent);

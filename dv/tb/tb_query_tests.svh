@@ -32,6 +32,17 @@
     tb_log::check(host.sq_freed[sq] == host.sq_posted[sq], $sformatf("SQ %0d descriptors not read after %0d polls", sq, polls));
   endtask
 
+  // Waits until the watched read has returned, then a margin.
+  task wait_read(int unsigned margin);
+    int unsigned cycles = 0;
+    while (!g_cfg.watch_read_done && cycles < 100000) begin
+      @(negedge vif.clk);
+      cycles++;
+    end
+    tb_log::check(g_cfg.watch_read_done, "a watched scatter list read did not return");
+    repeat (margin) @(negedge vif.clk);
+  endtask
+
   task wait_sent(tb_cmd cmd, int unsigned max_cycles);
     for (int unsigned i = 0; i < max_cycles && cmd.times_sent == 0; i++) @(negedge vif.clk);
   endtask
@@ -51,6 +62,7 @@
     tb_cmd behind[$];
     tb_cmd second;
     tb_cmd last;
+    bit last_behind_second;
     int unsigned cycles;
     tb_dev_task task_state;
     int unsigned passed;
@@ -161,15 +173,17 @@
     g_cfg.error_ranges.delete();
     g_cfg.slow_ranges.delete();
 
-    // Commands and a NOP OUT behind a Query write whose data is slow leave
-    // first. A second Query write waits for the first one's data, and so
-    // does the Command behind it. The commands carry no data, because a
-    // scatter list read may wait behind the slow read in AXI ID order.
+    // Commands and a NOP OUT that become ready behind a Query write whose
+    // data is slow leave first. A second Query write waits for the first
+    // one's data, and so does a Command ready behind it. Each step waits for
+    // the scatter list read before it, which makes a Query write ready.
     set_segment(8192);
     flowing = query_write(0, 8'h00, '{1000, 3000, 4192});
     slow_entries(flowing);
     g_cfg.slow_latency = 4000;
-    host.submit(flowing, 1'b0);
+    g_cfg.watch_read(flowing.desc.scatter_address, 64'(flowing.desc.scatter_count) * 64'(ScatterEntryBytes));
+    host.submit(flowing);
+    wait_read(200);
     behind.push_back(host.test_unit_ready(0, 8'h01, 32));
     behind.push_back(host.verify10(0, 8'h01, take_lba(1), 1, 32));
     behind.push_back(host.nop_out(0, 8'h02, 32));
@@ -178,9 +192,11 @@
     second = query_write(0, 8'h00, '{64, 136});
     last = host.test_unit_ready(0, 8'h05, 32);
     foreach (behind[i]) host.submit(behind[i], 1'b0);
-    host.submit(second, 1'b0);
-    host.submit(last, 1'b0);
-    host.ring(0);
+    g_cfg.watch_read(second.desc.scatter_address, 64'(second.desc.scatter_count) * 64'(ScatterEntryBytes));
+    host.submit(second);
+    wait_read(200);
+    last_behind_second = flowing.times_sent == 0;
+    host.submit(last);
     cycles = 0;
     while (flowing.times_sent == 0 && last.times_sent == 0 && cycles < 40000) begin
       @(negedge vif.clk);
@@ -194,10 +210,14 @@
     tb_log::info($sformatf("query_write_cases: at the slow Query write's arrival the second Query write was %0s and the Command behind it %0s",
                            second.times_sent > 0 ? "sent" : "not sent", last.times_sent > 0 ? "sent" : "not sent"));
     $display("measure query_write_cases commands_ahead_of_slow_query_write=%0d of %0d", passed, behind.size());
-    tb_log::check(passed == behind.size(), $sformatf("%0d of %0d commands behind a Query write with slow data left before it",
+    tb_log::check(passed == behind.size(), $sformatf("%0d of %0d commands ready behind a Query write with slow data left before it",
                                                      passed, behind.size()));
-    tb_log::check(flowing.times_sent == 1 && last.times_sent == 0 && second.times_sent == 0,
-                  "a second Query write or the Command behind it left before the first Query write's data was read");
+    tb_log::check(flowing.times_sent == 1 && second.times_sent == 0,
+                  "the second Query write left before the first Query write's data was read");
+    if (last_behind_second)
+      tb_log::check(last.times_sent == 0, "a Command ready behind the second Query write left before the first Query write's data was read");
+    else
+      tb_log::info("query_write_cases: the first Query write left before the second one was ready, so the Command behind it is not checked");
     g_cfg.slow_ranges.delete();
 
     finish_tm(400000);
