@@ -218,7 +218,7 @@ class tb_device;
     tb_log::check(upiu.segment_length() == expected_data && upiu.data_bytes() == expected_data,
                   $sformatf("device: Query Request carries %0d bytes, expected %0d: %s", upiu.data_bytes(), expected_data, upiu.describe()));
     if (cmd.lenient_data) cmd.data_out_log.push_back(upiu);
-    for (int i = 0; i < int'(expected_data) && i < cmd.write_data.size() && !cmd.lenient_data; i++) begin
+    for (int i = 0; i < int'(expected_data) && i < int'(upiu.data_bytes()) && i < cmd.write_data.size() && !cmd.lenient_data; i++) begin
       if (upiu.data(i) != cmd.write_data[i]) begin
         tb_log::error($sformatf("device: Query write byte %0d is 0x%02x, expected 0x%02x", i, upiu.data(i), cmd.write_data[i]));
         break;
