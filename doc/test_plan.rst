@@ -278,8 +278,9 @@ the doorbell write to the first beat of the request on the transmit stream.
        the escalated Query write starts at Target Reset, is never sent and
        ends with 0x81 and error 0x44
    * - ``tm_abort_races_held_response``
-     - a 64 KiB Data In, the target's Response and a successful Abort Task
-       answer back to back on the link, with AXI writes held or slowed so the
+     - a Data In of 4 to 64 KiB, or up to 24 other Responses, then the
+       target's Response and a successful Abort Task answer back to back on
+       the link, with AXI write addresses or data held or slowed so the
        Response waits for its response buffer write (R3-3)
      - the Response answers the command with its own status, not 0x81
    * - ``tm_timeout_raised``

@@ -1,16 +1,18 @@
   // ABORT AGAINST A RESPONSE WHOSE BUFFER WRITE IS HELD
-  // Traffic ahead of the target's Response (a 64 KiB Data In, or up to 24
-  // Responses of other commands) keeps the response buffer writes busy
-  // while AXI writes are held or slowed, so the target's Response can wait
+  // Traffic ahead of the target's Response (a Data In of 4 to 64 KiB, or up
+  // to 24 Responses of other commands) keeps the DMA busy while AXI write
+  // addresses or data are held or slowed, so the target's Response can wait
   // for its buffer write while the Task Management Response right behind it
   // is received. The Response came first on the link, so it answers the
   // command. A round opens the window when the target's response buffer
   // write is issued after the Task Management Response has been received.
   task tm_abort_races_held_response();
-    int unsigned ahead[$] = '{0, 0, 1, 3, 3, 6, 12, 24, 24};  // 0 for a Data In, else Responses
-    int unsigned aw_ready[$] = '{0, 5, 0, 0, 100, 0, 0, 0, 2};
-    int unsigned write_latency[$] = '{150, 600, 150, 150, 3000, 1500, 150, 150, 1500};
-    bit sense_ahead[$] = '{0, 0, 1, 1, 1, 1, 0, 0, 0};          // Responses ahead carry 2,000 bytes
+    int unsigned ahead[$] = '{0, 0, 1, 3, 3, 6, 12, 24, 24, 0, 0, 0, 0, 0, 0};  // 0 for a Data In, else Responses
+    int unsigned din_bytes[$] = '{65536, 65536, 0, 0, 0, 0, 0, 0, 0, 4096, 4104, 4112, 4136, 4200, 8192};
+    int unsigned aw_ready[$] = '{0, 5, 0, 0, 100, 0, 0, 0, 2, 100, 100, 100, 100, 100, 100};
+    int unsigned w_ready[$] = '{100, 100, 100, 100, 100, 100, 100, 100, 100, 3, 3, 4, 3, 2, 3};
+    int unsigned write_latency[$] = '{150, 600, 150, 150, 3000, 1500, 150, 150, 1500, 150, 150, 150, 150, 150, 150};
+    bit sense_ahead[$] = '{0, 0, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0};  // Responses ahead carry 2,000 bytes
     int unsigned opened = 0;
     tm_setup();
     device.tm_policy[0] = TmAnswerManual;
@@ -51,14 +53,15 @@
       wait_request(0, request, r);
 
       g_cfg.aw_ready_percent = aw_ready[r];
+      g_cfg.w_ready_percent = w_ready[r];
       g_cfg.write_latency = write_latency[r];
       g_perf_monitor.rx_packets.delete();
       g_perf_monitor.watch_low = target.desc.response_address;
       g_perf_monitor.watch_high = target.desc.response_address + 64'(target.desc.response_length);
       g_perf_monitor.watch_aw_cycle = 0;
       if (ahead[r] == 0) begin
-        device.push(device.make_data_in(other_tasks[0], 32768));
-        device.push(device.make_data_in(other_tasks[0], 32768));
+        for (int unsigned sent = 0; sent < din_bytes[r]; sent += 32768)
+          device.push(device.make_data_in(other_tasks[0], din_bytes[r] - sent < 32768 ? din_bytes[r] - sent : 32768));
       end else begin
         foreach (other_tasks[i]) begin
           bit [7:0] sense[$];
@@ -74,6 +77,7 @@
         g_cfg.aw_ready_percent = 100;
       end
       wait_slot_idle(0, 100000);
+      g_cfg.w_ready_percent = 100;
       expect_slot(0, TmServiceComplete, "an abort answered after the target's Response");
       wait_completed(target, 100000);
       tb_log::check(!model.engine_answered(target),
@@ -83,9 +87,13 @@
       if (tm_end != 0 && g_perf_monitor.watch_aw_cycle > tm_end) opened++;
       tb_log::info($sformatf("tm_abort_races_held_response round %0d: Task Management Response received at %0d, target's buffer write issued at %0d",
                              r, tm_end, g_perf_monitor.watch_aw_cycle));
-      if (ahead[r] == 0) device.push(device.make_answer(other_tasks[0]));
+      if (ahead[r] == 0) begin
+        if (other_tasks[0].sent < 65536) device.push(device.make_data_in(other_tasks[0], 65536 - other_tasks[0].sent));
+        device.push(device.make_answer(other_tasks[0]));
+      end
       foreach (others[i]) wait_completed(others[i], 100000);
       g_cfg.aw_ready_percent = 100;
+      g_cfg.w_ready_percent = 100;
       g_cfg.write_latency = 150;
     end
     $display("measure tm_abort_races_held_response rounds_with_buffer_write_after_tm_response=%0d of %0d", opened, ahead.size());
