@@ -43,10 +43,6 @@
     repeat (margin) @(negedge vif.clk);
   endtask
 
-  task wait_sent(tb_cmd cmd, int unsigned max_cycles);
-    for (int unsigned i = 0; i < max_cycles && cmd.times_sent == 0; i++) @(negedge vif.clk);
-  endtask
-
   // QUERY WRITE CASES
   task query_write_cases();
     localparam int unsigned SmallSegment = 512;
