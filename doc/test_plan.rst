@@ -285,8 +285,9 @@ the doorbell write to the first beat of the request on the transmit stream.
      - the Response answers the command with its own status, not 0x81
    * - ``tm_timeout_raised``
      - CMD_TIMEOUT raised from 0 to 1,000 on a command live for 65,552 ticks
-       of 256 cycles (R3-7, 17 million cycles, run by the second simulator
-       from ``dv/tests/testlist_long``)
+       of 256 cycles (R3-7). At 17 million cycles it runs from
+       ``dv/tests/testlist_long`` in the second simulator, which takes 4 to
+       7 minutes on a loaded machine
      - escalation request within 2 ticks, 8 cycles and the walk bound of the
        write
    * - ``tm_lu_reset_write_stream``
