@@ -153,13 +153,14 @@ module tb_axi_mem (
         if (reads_open >= MaxReads) tb_log::error($sformatf("axi: read accepted with %0d already outstanding", reads_open));
         reads_open++;
         burst.resp = g_cfg.error_for(burst.aligned(), burst.last_byte() + 1, 1'b1);
-        burst.ready_cycle = cycle + longint'(latency(g_cfg.read_latency));
+        burst.ready_cycle = cycle + longint'(latency(g_cfg.read_latency_for(burst.aligned(), burst.last_byte() + 1)));
         read_q.push_back(burst);
       end
       if (rsp_o.r_valid && req_i.r_ready) begin
         read_beats++;
         r_burst.beat++;
         if (r_burst.beat == r_burst.beats) begin
+          if (r_burst.aligned() < g_cfg.watch_read_high && r_burst.last_byte() >= g_cfg.watch_read_low) g_cfg.watch_read_done = 1'b1;
           foreach (read_q[i]) if (read_q[i] == r_burst) begin
             read_q.delete(i);
             break;
