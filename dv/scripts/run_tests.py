@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shlex
@@ -38,6 +39,20 @@ def read_known(path):
     return known
 
 
+def wait_for(proc, timeout):
+    # Reap the shell here rather than in Popen.wait, because only os.wait4 gives
+    # the CPU time of the shell and everything it waited for.
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            return None, 0.0
+        time.sleep(0.1)
+
+
 def run_one(job, timeout, logdir):
     suite, command, name, seed, plusargs = job
     args = " ".join([f"+TEST={name}", f"+SEED={seed}"] + [shlex.quote(p) for p in plusargs])
@@ -50,19 +65,27 @@ def run_one(job, timeout, logdir):
         out.flush()
         proc = subprocess.Popen(line, shell=True, stdout=out, stderr=subprocess.STDOUT,
                                 start_new_session=True)
-        try:
-            code = proc.wait(timeout=timeout)
-            reason = None if code == 0 else f"exit {code}"
-        except subprocess.TimeoutExpired:
+        code, cpu = wait_for(proc, timeout)
+        if code is None:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
             reason = f"timed out after {timeout} s"
+        else:
+            reason = None if code == 0 else f"exit {code}"
     seconds = time.monotonic() - start
     if reason is None:
         passed = re.compile(rf"^TEST PASSED {re.escape(name)}\s*$", re.M)
         if not passed.search(log.read_text(errors="replace")):
             reason = "no 'TEST PASSED' line"
-    return reason, seconds, log
+    return reason, seconds, cpu, log
+
+
+def first_rank(job, patterns):
+    suite, _, name, _, _ = job
+    for rank, pattern in enumerate(patterns):
+        if fnmatch.fnmatchcase(f"{suite}/{name}", pattern):
+            return rank
+    return len(patterns)
 
 
 def main():
@@ -74,6 +97,9 @@ def main():
                              "in which {plusargs} and {seed} are replaced")
     parser.add_argument("--known", help="known issues, one 'name # reason' a line")
     parser.add_argument("--only", help="run only tests of this name")
+    parser.add_argument("--first", action="append", default=[], metavar="SUITE/NAME",
+                        help="start the tests that match this pattern ahead of the rest "
+                             "(repeatable, earlier patterns start sooner)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=float, default=900.0, help="seconds per test")
     parser.add_argument("--logdir", default="build/logs")
@@ -95,12 +121,15 @@ def main():
     if not jobs:
         sys.exit("error: no tests selected")
 
+    # The longest tests start first so that none of them is left running alone at the end.
+    jobs.sort(key=lambda job: first_rank(job, options.first))
+
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_one, job, options.timeout, options.logdir) for job in jobs]
-        for job, future in zip(jobs, futures):
-            suite, _, name, seed, _ = job
-            reason, seconds, log = future.result()
+        futures = {pool.submit(run_one, job, options.timeout, options.logdir): job for job in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            suite, _, name, seed, _ = futures[future]
+            reason, seconds, cpu, log = future.result()
             if reason is None:
                 passed += 1
                 status = "PASS"
@@ -112,7 +141,8 @@ def main():
                 failed += 1
                 status = "FAIL"
             detail = "" if reason is None else f"  {reason}, see {log}"
-            print(f"{status:5} {suite:24} {name} seed {seed} ({seconds:.1f} s){detail}", flush=True)
+            print(f"{status:5} {suite:24} {name} seed {seed} ({seconds:.1f} s, {cpu:.1f} s CPU){detail}",
+                  flush=True)
 
     if known_failed:
         print(f"{known_failed} known-issue failures")
