@@ -11,6 +11,8 @@ import sys
 import time
 from pathlib import Path
 
+from jobslots import JobSlots
+
 
 def read_list(path):
     tests = []
@@ -53,7 +55,15 @@ def wait_for(proc, timeout):
         time.sleep(0.1)
 
 
-def run_one(job, timeout, logdir):
+def run_one(job, timeout, logdir, slots):
+    token = slots.take()
+    try:
+        return run_slot(job, timeout, logdir)
+    finally:
+        slots.give(token)
+
+
+def run_slot(job, timeout, logdir):
     suite, command, name, seed, plusargs = job
     args = " ".join([f"+TEST={name}", f"+SEED={seed}"] + [shlex.quote(p) for p in plusargs])
     line = command.replace("{plusargs}", args).replace("{seed}", str(seed))
@@ -125,8 +135,9 @@ def main():
     jobs.sort(key=lambda job: first_rank(job, options.first))
 
     passed = failed = known_failed = 0
+    slots = JobSlots()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(run_one, job, options.timeout, options.logdir): job for job in jobs}
+        futures = {pool.submit(run_one, job, options.timeout, options.logdir, slots): job for job in jobs}
         for future in concurrent.futures.as_completed(futures):
             suite, _, name, seed, _ = futures[future]
             reason, seconds, cpu, log = future.result()
