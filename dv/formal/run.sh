@@ -55,19 +55,67 @@ run_job() {
   echo "$result $(($(date +%s) - start))" >"$out_dir/${name}_${task}.result"
 }
 
-# RUN
+# JOB SLOTS
+# Under make -j each job beyond the first takes a token from make's jobserver, so
+# the proofs share the cores with whatever else the same make call runs.
+slots=
+auth=$(grep -o -- '--jobserver-auth=fifo:[^ ]*' <<<"${MAKEFLAGS:-}" | tail -n 1 || true)
+if [ -n "$auth" ] && [ -p "${auth#*fifo:}" ]; then
+  exec {slots}<>"${auth#*fifo:}"
+fi
+own_free=1
 running=0
+declare -A token_of=()
+
+take_slot() {
+  while :; do
+    if [ "$own_free" -eq 1 ]; then
+      own_free=0
+      token=own
+      return
+    fi
+    if [ -z "$slots" ]; then
+      token=none
+      return
+    fi
+    IFS= read -r -N 1 -t 0.2 -u "$slots" token && return
+    reap_finished
+  done
+}
+
+reap_finished() {
+  local pid live
+  live=" $(jobs -rp | tr '\n' ' ') "
+  for pid in ${token_of[@]+"${!token_of[@]}"}; do
+    [[ $live == *" $pid "* ]] && continue
+    wait "$pid"
+    case ${token_of[$pid]} in
+      own) own_free=1 ;;
+      none) ;;
+      *) printf '%s' "${token_of[$pid]}" >&"$slots" ;;
+    esac
+    unset "token_of[$pid]"
+    running=$((running - 1))
+  done
+}
+
+# RUN
 for line in "${jobs[@]}"; do
   read -r name task <<<"$line"
   rm -f "$out_dir/${name}_${task}.result"
-  if [ "$running" -ge "$parallel" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  while [ "$running" -ge "$parallel" ]; do
+    sleep 0.2
+    reap_finished
+  done
+  take_slot
   run_job "$name" "$task" &
+  token_of[$!]=$token
   running=$((running + 1))
 done
-wait
+while [ "$running" -gt 0 ]; do
+  sleep 0.2
+  reap_finished
+done
 
 # SUMMARY
 failed=0
