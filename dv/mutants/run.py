@@ -11,6 +11,9 @@ import sys
 import time
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "scripts"))
+from jobslots import JobSlots  # noqa: E402
+
 TREE = ["rtl", "dv", "Makefile"]
 MAX_WAIVED = 2
 
@@ -49,7 +52,18 @@ def command_for(test, templates):
     return template.replace("{bench}", bench).replace("{seed}", seed).replace("{plusargs}", plusargs)
 
 
+SLOTS = JobSlots()
+
+
 def run(command, cwd, log, timeout):
+    token = SLOTS.take()
+    try:
+        return run_slot(command, cwd, log, timeout)
+    finally:
+        SLOTS.give(token)
+
+
+def run_slot(command, cwd, log, timeout):
     with open(log, "w") as out:
         out.write(f"# {command}\n")
         out.flush()
@@ -143,25 +157,25 @@ def main():
     waivers = read_waivers(args.waivers)
     start = time.monotonic()
 
-    # A kill means something only where the test passes on the real design.
+    # A kill means something only where the test passes on the real design. The
+    # mutants start beside the unmutated runs and lose their result where that fails.
     tests = sorted({row["test"] for row in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        good = dict(zip(tests, pool.map(lambda t: baseline(t, root, work, templates, args.timeout), tests)))
-    for test, ok in good.items():
-        if not ok:
-            print(f"baseline  {test}: fails on the unmutated design, see {work}/baseline")
-
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(mutant, row, root, work, templates, args.timeout): row for row in rows if good[row["test"]]}
+        baselines = {test: pool.submit(baseline, test, root, work, templates, args.timeout) for test in tests}
+        futures = {pool.submit(mutant, row, root, work, templates, args.timeout): row for row in rows}
+        good = {test: future.result() for test, future in baselines.items()}
+        for test, ok in good.items():
+            if not ok:
+                print(f"baseline  {test}: fails on the unmutated design, see {work}/baseline")
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
+            if not good[row["test"]]:
+                results[row["id"]] = ("no baseline", row["test"])
+                continue
             results[row["id"]] = future.result()
             status, detail = results[row["id"]]
             print(f"{row['id']}  {status:9s}  {row['file']}:{row['line']}  {row['operator']}  ({row['test']}) {detail}", flush=True)
-    for row in rows:
-        if not good[row["test"]]:
-            results[row["id"]] = ("no baseline", row["test"])
 
     summary = {}
     for status, _ in results.values():
