@@ -35,10 +35,26 @@ SLANG_FLAGS := -Wextra -Werror -Wno-useless-cast --error-limit 0 -q
 # TESTBENCHES
 TB_TOP := tb_top
 # Test builds leave lint warnings to make lint, which runs on the design alone.
-TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+# Verilator writes each scheduling step as one C++ function, which reached
+# 10,000 lines in the coverage build, and the compiler's time grows faster than
+# the length of a function. Functions are therefore cut at 2,000 statements.
+TB_SPLIT ?= --output-split-cfuncs 2000
+TB_VFLAGS = --cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --verilate-jobs $(JOBS) $(TB_SPLIT)
 TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+{seed}
 UNIT_BENCHES := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/testlist))))
+
+# $(call tb_build,TOP,SOURCES,DIRECTORY,LOG,NAME,EXTRA FLAGS)
+# The C++ is compiled by a recursive make, so every bench built in one make call
+# shares its job slots and no single bench waits on its own largest file.
+define tb_build
+	@mkdir -p $(3)
+	@echo "build: $(5)"
+	@verilator $(TB_VFLAGS) $(6) --top-module $(1) $(2) --Mdir $(3) -o $(1) > $(4) 2>&1 \
+	  || { tail -40 $(4); echo "error: $(5) does not build"; exit 1; }
+	@$(MAKE) --no-print-directory -C $(3) -f V$(1).mk >> $(4) 2>&1 \
+	  || { tail -40 $(4); echo "error: $(5) does not build"; exit 1; }
+endef
 
 TEST_TIMEOUT ?= 900
 TESTLIST := dv/tests/testlist
@@ -51,6 +67,9 @@ RUNNER := $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIME
 
 # The house tools add their own steps and suites.
 include tools/tools.mk
+
+# A make call below takes the caller's job slots when it has them, and JOBS slots otherwise.
+sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 
 .PHONY: ci lint lint-verilator lint-slang check-filelist filelist elab test test-build \
   test-build-units run model synth check-tools clean
@@ -87,22 +106,18 @@ lint-slang: check-filelist
 	  slang $(SLANG_FLAGS) --top $(top) -f $(RTL_FILELIST) -f $(MODEL_FILELIST) $(LINT_EXTRA_$(top)) && ) true
 
 # TEST
-test-build-units:
-	@for bench in $(UNIT_BENCHES); do \
-	  echo "build: unit bench $$bench"; mkdir -p $(BUILD)/unit; \
-	  verilator $(TB_VFLAGS) --top-module tb_$$bench -f dv/unit/$$bench/tb_$$bench.f \
-	    --Mdir $(BUILD)/unit/$$bench -j $(JOBS) -o tb_$$bench > $(BUILD)/unit_$$bench.build.log 2>&1 \
-	    || { tail -40 $(BUILD)/unit_$$bench.build.log; echo "error: unit bench $$bench does not build"; exit 1; }; \
-	done
+UNIT_BUILDS := $(addprefix test-build-unit-,$(UNIT_BENCHES))
+.PHONY: $(UNIT_BUILDS)
+
+test-build-units: $(UNIT_BUILDS)
+
+$(UNIT_BUILDS): test-build-unit-%:
+	$(call tb_build,tb_$*,-f dv/unit/$*/tb_$*.f,$(BUILD)/unit/$*,$(BUILD)/unit_$*.build.log,unit bench $*)
 
 test-build:
 	@[ -f $(TB_FILELIST) ] || { echo "error: $(TB_FILELIST) is missing, so the top-level testbench cannot be built"; exit 1; }
 	@[ -f $(TESTLIST) ] || { echo "error: $(TESTLIST) is missing"; exit 1; }
-	@mkdir -p $(BUILD)
-	@echo "build: $(TB_TOP)"
-	@verilator $(TB_VFLAGS) --top-module $(TB_TOP) -f $(TB_FILELIST) \
-	  --Mdir $(BUILD)/tb -j $(JOBS) -o $(TB_TOP) > $(BUILD)/tb.build.log 2>&1 \
-	  || { tail -40 $(BUILD)/tb.build.log; echo "error: $(TB_TOP) does not build"; exit 1; }
+	$(call tb_build,$(TB_TOP),-f $(TB_FILELIST),$(BUILD)/tb,$(BUILD)/tb.build.log,$(TB_TOP))
 
 unit_suites = $(foreach b,$(UNIT_BENCHES),--suite unit-$(b) dv/unit/$(b)/testlist 0 \
   '$(BUILD)/unit/$(b)/tb_$(b) $(TB_RUN_FLAGS) {plusargs}')
@@ -110,9 +125,7 @@ top_suite = --suite top $(TESTLIST) 0 '$(BUILD)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {pl
 
 # Every bench builds before any test runs, so a build failure stops the target.
 test: $(BUILD)/.dir
-	@$(MAKE) --no-print-directory test-build-units
-	@$(MAKE) --no-print-directory test-build
-	@$(MAKE) --no-print-directory sim-prepare
+	@$(MAKE) --no-print-directory $(sub_jobs) test-build-units test-build sim-prepare
 	@$(RUNNER) $(unit_suites) $(top_suite) $(SIM_SUITES)
 
 # One test in the top-level testbench: make run TEST=name SEED=n PLUSARGS='+A=1'
@@ -143,21 +156,18 @@ cov_unit_suites = $(foreach b,$(UNIT_BENCHES),--suite cov-unit-$(b) dv/unit/$(b)
   '$(COV_RUN) $(COV_DIR)/unit/$(b)/tb_$(b) $(TB_RUN_FLAGS) {plusargs}')
 cov_top_suite = --suite cov-top $(TESTLIST) 0 '$(COV_RUN) $(COV_DIR)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {plusargs}'
 
-.PHONY: coverage coverage-build coverage-report
+COV_UNIT_BUILDS := $(addprefix coverage-build-unit-,$(UNIT_BENCHES))
+
+.PHONY: coverage coverage-build coverage-build-tb coverage-report $(COV_UNIT_BUILDS)
 
 coverage-build:
-	@mkdir -p $(COV_DIR)
-	@echo "build: $(TB_TOP) with coverage"
-	@verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module $(TB_TOP) -f $(TB_FILELIST) dv/coverage/mo_cov_points.sv \
-	  --Mdir $(COV_DIR)/tb -j $(JOBS) -o $(TB_TOP) > $(COV_DIR)/tb.build.log 2>&1 \
-	  || { tail -40 $(COV_DIR)/tb.build.log; echo "error: $(TB_TOP) does not build with coverage"; exit 1; }
-	@mkdir -p $(COV_DIR)/unit
-	@for bench in $(UNIT_BENCHES); do \
-	  echo "build: unit bench $$bench with coverage"; \
-	  verilator $(TB_VFLAGS) $(COV_VFLAGS) --top-module tb_$$bench -f dv/unit/$$bench/tb_$$bench.f \
-	    --Mdir $(COV_DIR)/unit/$$bench -j $(JOBS) -o tb_$$bench > $(COV_DIR)/unit_$$bench.build.log 2>&1 \
-	    || { tail -40 $(COV_DIR)/unit_$$bench.build.log; echo "error: unit bench $$bench does not build with coverage"; exit 1; }; \
-	done
+	@$(MAKE) --no-print-directory $(sub_jobs) coverage-build-tb $(COV_UNIT_BUILDS)
+
+coverage-build-tb:
+	$(call tb_build,$(TB_TOP),-f $(TB_FILELIST) dv/coverage/mo_cov_points.sv,$(COV_DIR)/tb,$(COV_DIR)/tb.build.log,$(TB_TOP) with coverage,$(COV_VFLAGS))
+
+$(COV_UNIT_BUILDS): coverage-build-unit-%:
+	$(call tb_build,tb_$*,-f dv/unit/$*/tb_$*.f,$(COV_DIR)/unit/$*,$(COV_DIR)/unit_$*.build.log,unit bench $* with coverage,$(COV_VFLAGS))
 
 # Failing tests still leave their points out of the score, so the report runs
 # whatever the test result, and the target fails if either step fails.
