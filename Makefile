@@ -62,8 +62,12 @@ TESTLIST := dv/tests/testlist
 LONG_TESTLIST := dv/tests/testlist_long
 KNOWN_ISSUES := dv/tests/known_issues
 ONLY ?=
+# The longest tests start first, so that none is left running alone at the end.
+# The patterns only set the order, and every test runs whether it matches or not.
+TEST_FIRST := $(foreach pattern,*-long/* */perf_read_* */rw_random */rw_one_queue */tag_limit_one \
+  */perf_write_fill_* */dma_perf,--first '$(pattern)')
 RUNNER := $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-  --logdir $(BUILD)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY))
+  --logdir $(BUILD)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY)) $(TEST_FIRST)
 
 # The house tools add their own steps and suites.
 include tools/tools.mk
@@ -174,7 +178,7 @@ $(COV_UNIT_BUILDS): coverage-build-unit-%:
 coverage: coverage-build
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/logs
 	@status=0; $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-	  --logdir $(COV_DIR)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY)) \
+	  --logdir $(COV_DIR)/logs --known $(KNOWN_ISSUES) $(if $(ONLY),--only $(ONLY)) $(TEST_FIRST) \
 	  $(cov_unit_suites) $(cov_top_suite) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; exit $$status
 
