@@ -310,6 +310,25 @@ target fails below 90% of lines or branches, and when a cover point of
 ``dv/coverage/points.tsv`` is never hit unless ``dv/coverage/known_misses``
 names it with a reason. A failing test records no coverage.
 
+In ``make ci`` this run is also the test run of the Verilator lists, and a
+failing test fails the target there, so the plain benches are not built.
+``make test-sim`` runs the second simulator's suites beside it, which together
+cover what ``make test`` runs. ``make test`` alone still builds the plain
+benches and runs every suite.
+
+Every check of ``make ci`` takes its job slots from one set of ``JOBS`` slots
+(make's jobserver), and so do the compiler runs of the bench builds, the test
+runner, the proofs and the mutant runs. The cores stay busy without running
+more processes than there are slots, which also bounds the memory in use.
+
+Verilator writes each scheduling step of the design as one C++ function. With
+coverage counters some of these reached 10,000 lines, and the compiler's time
+grows faster than the length of a function, so one file of the instrumented top
+level took over ten minutes of CPU time. The bench builds therefore cut
+functions at 2,000 statements (``--output-split-cfuncs``) and compile every
+generated file on its own. The longest file of the instrumented top level then
+takes about 25 s of CPU time.
+
 Mutants
 -------
 
@@ -322,4 +341,5 @@ followed. ``make mutants`` applies each fault to a copy of the tree, runs its
 test in the simulator and fails on a survivor that is neither killed by a
 later test nor waived in ``dv/mutants/waivers.tsv``, or on a row that could
 not be run. A build error is no kill, and the testbench's cycle watchdog is
-one.
+one. The mutant runs start beside the runs of the unmutated design, and a
+mutant whose test fails on the unmutated design is reported as not run.
