@@ -24,7 +24,9 @@ close $list_file
 
 read_rtl -top $top -ignore_assertions {*}$sources
 set_dont_use $::env(SYNTH_DONT_USE)
-set_design_rules -same_polarity -no_loops
+# Every macro of the source stays, even one whose data nothing reads, so the
+# equivalence check can pair the macros of the netlist with those of the source.
+set_design_rules -same_polarity -no_loops -keep_macros
 set_reset_inputs rst_ni
 set_thread_count $::env(SYNTH_THREADS)
 
@@ -44,7 +46,13 @@ if {[llength $kept] > 0} {
 set_layout_estimate -figures {hand_over 0 pin_trees 4}
 
 read_sdc $sdc
-synthesize
+
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $outdir/results.rpt

@@ -67,7 +67,7 @@ define synth_run
 	@rm -rf $(SYNTH_DIR)/$(1) && mkdir -p $(SYNTH_DIR)/$(1)
 	@echo "synth: gatesyn $(1)"
 	@SYNTH_LIBS="$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
-	  SYNTH_KEEP="$(3)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_KEEP="$(3)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(SYNTH_DIR)/$(1)/stages \
 	  gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_DIR)/$(1) > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/$(1)/synth.log; echo "error: synthesis of $(1) failed"; exit 1; }
 	@$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/$(1) --top $(1)
@@ -95,10 +95,10 @@ PNR_TOP ?= mo_ufshc
 PNR_DIR = $(BUILD)/pnr/$(PNR_TOP)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(PNR_TOP) \
-  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYNTH_DIR)/$(PNR_TOP)/netlist.v \
-  WORK_HOME=$(CURDIR)/$(PNR_DIR) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS)
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(PNR_TOP)/netlist.v) \
+  WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS)
 
-.PHONY: pnr
+.PHONY: pnr equiv equiv-routed gate-test signoff-units
 
 # make pnr PNR_TOP=mo_tx, after make synth-unit UNIT=tx
 pnr:
@@ -109,6 +109,88 @@ pnr:
 	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route of $(PNR_TOP) failed"; exit 1; }
 	@$(PYTHON) tools/pnr_summary.py $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
+
+# EQUIVALENCE
+# eqcheck proves a netlist against a reference that gatesyn writes from the RTL,
+# guided by the stages that every synthesis run leaves beside its netlist. The
+# whole design takes EQUIV_TOP=mo_ufshc, a unit its own name after synth-unit.
+EQUIV_TOP ?= mo_ufshc
+EQUIV_BUDGET ?= 1800
+EQUIV_THREADS ?= 4
+EQUIV_DIR = $(BUILD)/equiv
+equiv_sources = $(if $(filter mo_ufshc,$(1)),$(RTL_FILELIST),$(SYNTH_DIR)/$(1).f)
+EQUIV_FLAGS = $(addprefix --lib ,$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS)) $(addprefix --macro ,$(ELAB_MACROS)) \
+  --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS)
+# Cells without logic that the layout adds
+EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+# make equiv after make synth, or make equiv EQUIV_TOP=mo_rx after make synth-unit UNIT=rx
+equiv:
+	@echo "equiv: eqcheck $(EQUIV_TOP)"
+	@$(PYTHON) tools/equiv.py --top $(EQUIV_TOP) --sources $(call equiv_sources,$(EQUIV_TOP)) \
+	  --netlist $(SYNTH_DIR)/$(EQUIV_TOP)/netlist.v --stages $(SYNTH_DIR)/$(EQUIV_TOP)/stages \
+	  --workdir $(EQUIV_DIR)/$(EQUIV_TOP) $(EQUIV_FLAGS)
+
+# make equiv-routed PNR_TOP=mo_rx after make pnr PNR_TOP=mo_rx
+equiv-routed:
+	@echo "equiv: eqcheck routed $(PNR_TOP)"
+	@$(PYTHON) tools/equiv.py --top $(PNR_TOP) --sources $(call equiv_sources,$(PNR_TOP)) \
+	  --netlist $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v --stages $(SYNTH_DIR)/$(PNR_TOP)/stages \
+	  --workdir $(EQUIV_DIR)/$(PNR_TOP)_routed $(EQUIV_FLAGS) $(addprefix --ignore-cell ,$(EQUIV_PHYSICAL_CELLS))
+
+# UNITS LAID OUT ALONE
+# Units under 40,000 cells go through synthesis, layout and the equivalence
+# check of the routed netlist, one after the other. Every unit runs even if
+# an earlier one fails, and the target fails if any did.
+SIGNOFF_UNITS ?= tx tag rx rtt sqf cpl regs
+SIGNOFF_LOG = $(BUILD)/signoff_units.txt
+
+signoff-units:
+	@mkdir -p $(BUILD)
+	@: > $(SIGNOFF_LOG)
+	@for unit in $(SIGNOFF_UNITS); do \
+	  for step in "synth-unit UNIT=$$unit" "pnr PNR_TOP=mo_$$unit" "equiv-routed PNR_TOP=mo_$$unit"; do \
+	    start=$$(date +%s); \
+	    if $(MAKE) --no-print-directory $$step; then result=passed; else result=FAILED; fi; \
+	    echo "mo_$$unit $${step%% *} $$result $$(( $$(date +%s) - start )) s" | tee -a $(SIGNOFF_LOG); \
+	    [ $$result = passed ] || break; \
+	  done; \
+	done
+	@cat $(SIGNOFF_LOG)
+	@! grep -q FAILED $(SIGNOFF_LOG)
+
+# GATE-LEVEL TEST
+# The top-level testbench runs the synthesized netlist of make synth through a
+# wrapper of the same name and ports as the engine. The ASAP7 cell models and
+# the macro models are read where they lie, without timing checks or delays, and
+# every register starts unknown. Files that bind checks to RTL internals stay out.
+GATE_DIR = $(BUILD)/gate
+GATE_TEST ?= tur
+GATE_SEED ?= 1
+GATE_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_SIM = poppy sim -f $(GATE_DIR)/gate.f --top $(TB_TOP) --timescale 1ns/1ps -nospecify \
+  --error-exit 1 --seed $(GATE_SEED) +TEST=$(GATE_TEST) +SEED=$(GATE_SEED)
+
+gate-test:
+	@[ -f $(SYNTH_DIR)/mo_ufshc/netlist.v ] || { echo "error: no netlist of mo_ufshc; run make synth first"; exit 1; }
+	@for f in $(GATE_CELL_MODELS); do [ -f "$$f" ] || { echo "error: cell model $$f is missing"; exit 1; }; done
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	@sed 's/^module mo_ufshc(/module mo_ufshc_gates(/' $(SYNTH_DIR)/mo_ufshc/netlist.v > $(GATE_DIR)/netlist.v
+	@grep -q '^module mo_ufshc_gates(' $(GATE_DIR)/netlist.v || { echo "error: no mo_ufshc module in the netlist"; exit 1; }
+	@{ echo rtl/pkg/mo_pkg.sv; \
+	  grep -v -x -e '-f $(RTL_FILELIST)' $(TB_FILELIST) | while read -r line; do \
+	    case "$$line" in *.sv) ! grep -qE '^\s*bind\s' "$$line" || continue;; esac; echo "$$line"; done; \
+	  echo dv/gate/mo_ufshc.sv; echo $(GATE_DIR)/netlist.v; printf '%s\n' $(GATE_CELL_MODELS); } > $(GATE_DIR)/gate.f
+	@echo "gate-test: poppy $(GATE_TEST) seed $(GATE_SEED) on the netlist"
+	@start=$$(date +%s); rc=0; $(GATE_SIM) > $(GATE_DIR)/sim.log 2>&1 || rc=$$?; \
+	  echo "gate-test: simulator exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	  grep -E '^gate: |^TEST PASSED|^cycles ' $(GATE_DIR)/sim.log || true; \
+	  [ $$rc -eq 0 ] || { tail -30 $(GATE_DIR)/sim.log; echo "error: gate-level run failed"; exit 1; }; \
+	  grep -q '^TEST PASSED $(GATE_TEST)$$' $(GATE_DIR)/sim.log || { echo "error: no TEST PASSED line"; exit 1; }; \
+	  grep -q '^gate: control outputs checked on [1-9][0-9]* cycles after reset, unknown on 0$$' \
+	    $(GATE_DIR)/sim.log || { echo "error: control outputs unknown or unchecked"; exit 1; }
 
 # MUTANTS
 # Each mutant is a different design, so its run gets no shared cache.
