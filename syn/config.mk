@@ -18,6 +18,8 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+# Pin columns of the macros go on the router's tracks before rows are cut.
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
 
 # CORNERS
 # The macros have one corner only, so both corners read the same macro models.
@@ -27,6 +29,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# A unit laid out alone carries its wide internal ports to the die edge, which
+# at 40% utilization has too few positions for pins on every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
