@@ -47,6 +47,7 @@ def main():
     parser.add_argument("--ignore-cell", action="append", default=[])
     parser.add_argument("--budget", type=int, default=1800, help="wall seconds")
     parser.add_argument("--threads", type=int, default=4)
+    parser.add_argument("--memory", type=int, default=8, help="resident GB")
     args = parser.parse_args()
 
     for path in [args.netlist, *map(Path, args.lib)]:
@@ -112,6 +113,7 @@ def main():
         "log_file: 'eqcheck.log'",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",
+        f"budget_rss_gb: {args.memory}",
     ]
     if args.ignore_cell:
         job.append(f"ignored_cells: {quoted(args.ignore_cell)}")

@@ -73,7 +73,7 @@ define synth_run
 	@$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/$(1) --top $(1)
 endef
 
-.PHONY: synth-unit
+.PHONY: synth-unit synth-small
 
 # Units stay whole in the full run, and a unit run keeps each of its own modules.
 SYNTH_UNITS = $(addprefix mo_,$(UNITS))
@@ -88,6 +88,14 @@ synth-unit: check-filelist
 	  $(filter-out %_pkg.sv,$(wildcard rtl/$(UNIT)/mo_$(UNIT)*.sv)) > $(SYNTH_DIR)/mo_$(UNIT).f
 	$(call synth_run,mo_$(UNIT),$(SYNTH_DIR)/mo_$(UNIT).f,$(SYNTH_UNIT_PARTS))
 
+# The whole engine at the small configuration, for a layout under 40,000 cells
+SMALL_TOP_FILE := dv/lint/mo_ufshc_small.sv
+
+synth-small: check-filelist
+	@mkdir -p $(SYNTH_DIR)
+	@{ grep -v '^//' $(RTL_FILELIST); echo $(SMALL_TOP_FILE); } > $(SYNTH_DIR)/mo_ufshc_small.f
+	$(call synth_run,mo_ufshc_small,$(SYNTH_DIR)/mo_ufshc_small.f,$(SYNTH_UNITS) mo_ufshc)
+
 # PLACE AND ROUTE
 # laypnr stands in for openroad under the stock flow, which takes the netlist of
 # make synth (or synth-unit) through SYNTH_NETLIST_FILES in syn/config.mk.
@@ -98,7 +106,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(PNR_TOP)/netlist.v) \
   WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS)
 
-.PHONY: pnr equiv equiv-routed gate-test signoff-units
+.PHONY: pnr equiv equiv-routed equiv-units gate-test signoff-units
 
 # make pnr PNR_TOP=mo_tx, after make synth-unit UNIT=tx
 pnr:
@@ -117,10 +125,11 @@ pnr:
 EQUIV_TOP ?= mo_ufshc
 EQUIV_BUDGET ?= 1800
 EQUIV_THREADS ?= 4
+EQUIV_MEMORY ?= 8
 EQUIV_DIR = $(BUILD)/equiv
 equiv_sources = $(if $(filter mo_ufshc,$(1)),$(RTL_FILELIST),$(SYNTH_DIR)/$(1).f)
 EQUIV_FLAGS = $(addprefix --lib ,$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS)) $(addprefix --macro ,$(ELAB_MACROS)) \
-  --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS)
+  --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS) --memory $(EQUIV_MEMORY)
 # Cells without logic that the layout adds
 EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
@@ -138,6 +147,23 @@ equiv-routed:
 	@$(PYTHON) tools/equiv.py --top $(PNR_TOP) --sources $(call equiv_sources,$(PNR_TOP)) \
 	  --netlist $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v --stages $(SYNTH_DIR)/$(PNR_TOP)/stages \
 	  --workdir $(EQUIV_DIR)/$(PNR_TOP)_routed $(EQUIV_FLAGS) $(addprefix --ignore-cell ,$(EQUIV_PHYSICAL_CELLS))
+
+# The whole design did not finish inside the memory that a shared machine can
+# spare, so each unit is synthesized alone and checked against its own RTL.
+EQUIV_UNITS ?= $(UNITS)
+EQUIV_LOG = $(BUILD)/equiv_units.txt
+
+equiv-units:
+	@mkdir -p $(BUILD)
+	@: > $(EQUIV_LOG)
+	@for unit in $(EQUIV_UNITS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory synth-unit UNIT=$$unit && \
+	    $(MAKE) --no-print-directory equiv EQUIV_TOP=mo_$$unit; then result=passed; else result=FAILED; fi; \
+	  echo "mo_$$unit equiv $$result $$(( $$(date +%s) - start )) s" | tee -a $(EQUIV_LOG); \
+	done
+	@cat $(EQUIV_LOG)
+	@! grep -q FAILED $(EQUIV_LOG)
 
 # UNITS LAID OUT ALONE
 # Units under 40,000 cells go through synthesis, layout and the equivalence
