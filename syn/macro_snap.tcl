@@ -1,9 +1,9 @@
 # The platform's register file macros have their signal pins in one M4 column
-# at the macro edge, and the placer puts macros on the site grid, which is not
-# the M5 track grid. A column that falls between two M5 tracks can only be
-# reached by wires that run into the macro's M4 power straps, so each macro is
-# moved by less than one pitch to centre its pin column on an M5 track and its
-# pins on M4 tracks.
+# at the macro edge. Where an M5 track crosses that column, the router drops
+# vias onto the pins and its wires run into the macro's M4 power straps, which
+# left hundreds of shorts beside each such macro. Each macro is therefore moved
+# by less than one pitch so that its pin column lies half way between two M5
+# tracks and its pins lie on M4 tracks, and the pins are reached along M4.
 set block [ord::get_db_block]
 set tech [[ord::get_db] getTech]
 
@@ -64,7 +64,13 @@ foreach inst [$block getInsts] {
 
   set centre_x [expr {([$pin_box xMin] + [$pin_box xMax]) / 2}]
   set centre_y [expr {([$pin_box yMin] + [$pin_box yMax]) / 2}]
-  set shift_x [nearest_offset $columns $centre_x]
+  set pitch [expr {[lindex $columns 1] - [lindex $columns 0]}]
+  set to_track [nearest_offset $columns $centre_x]
+  if {$to_track >= 0} {
+    set shift_x [expr {$to_track - $pitch / 2}]
+  } else {
+    set shift_x [expr {$to_track + $pitch / 2}]
+  }
   set shift_y [nearest_offset $rows $centre_y]
   lassign [$inst getLocation] x y
   set status [$inst getPlacementStatus]
