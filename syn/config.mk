@@ -18,7 +18,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-# Pin columns of the macros go on the router's tracks before rows are cut.
+# Pin columns of the macros go between M5 tracks before rows are cut.
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_snap.tcl
 
 # CORNERS
