@@ -323,3 +323,136 @@ test in the simulator and fails on a survivor that is neither killed by a
 later test nor waived in ``dv/mutants/waivers.tsv``, or on a row that could
 not be run. A build error is no kill, and the testbench's cycle watchdog is
 one.
+
+Sign-off runs
+-------------
+
+The sign-off flow runs outside CI. Each step is a make target that fails when
+its tool is missing, when the check fails, and when the tool gives no answer
+within its budget. The settings of each tool are described in
+``tools/README.rst``. The figures below come from the RTL of the commit
+"Specify how a Query write reads and sends its data segment", on a shared
+8-core machine whose load average stayed between 20 and 66, so wall times are
+long and vary from run to run.
+
+Equivalence
+~~~~~~~~~~~
+
+Every synthesis run writes its intermediate stages beside the netlist, and the
+equivalence checker takes them as hints when it proves the netlist equal to a
+reference written from the RTL. Macros are compared at their pins. Synthesis
+keeps every macro of the RTL, even one whose data nothing reads, because the
+checker gives no answer when a macro of the reference has no partner in the
+netlist. Each reference has one unknown constant, the unreachable default of a
+``unique case`` select, so an X of the RTL may take any value in the check.
+
+The whole design (316,279 cells) gave no answer. We stopped that run after
+327 s at 8.8 GB resident, because the shared machine was close to running out
+of memory. We therefore check each unit synthesized alone against its own RTL
+(``make equiv-units``), and the whole engine at the small configuration
+(``make synth-small``, then ``make equiv EQUIV_TOP=mo_ufshc_small``). Every
+check has a wall budget of 1,800 s and a memory budget of 8 GB.
+
+================== ======== =========== ================
+Netlist            Cells    Result      Checker time (s)
+================== ======== =========== ================
+``mo_tx``          3,402    equivalent  9
+``mo_tag``         10,524   equivalent  56
+``mo_rx``          17,866   equivalent  32
+``mo_rtt``         24,480   equivalent  64
+``mo_sqf``         25,999   equivalent  66
+``mo_cpl``         31,140   equivalent  93
+``mo_regs``        40,724   equivalent  195
+``mo_dma``         55,944   equivalent  219
+``mo_tm``          112,880  equivalent  707
+``mo_ufshc_small`` 117,059  equivalent  500
+``mo_ufshc``       316,279  no answer   327, stopped
+================== ======== =========== ================
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gate-test`` runs one top-level test (``GATE_TEST``, ``tur`` by default)
+in the simulator on the whole-design netlist of ``make synth``, with the ASAP7
+cell models and the macro models of ``rtl/models``, and without timing. The
+wrapper ``dv/gate/mo_ufshc.sv`` takes the engine's name, parameters and ports,
+so the testbench is built unchanged. Every flip-flop and every macro word
+starts unknown. The wrapper checks that every control output is known on every
+cycle after reset: the valids, readies and last bits of the AXI4, AXI4-Lite and
+link ports, and the interrupts (46 bits in all). It also fails the run if none
+of them was unknown before the first reset, so a netlist that does not start
+from X cannot pass. The testbench's own check that no port offers a transfer in
+reset runs as well.
+
+=========================== ============ ====== ======== ===========================
+Netlist                     Test         Cycles Wall (s) Result
+=========================== ============ ====== ======== ===========================
+RTL of the commit above     ``tur``      840    34       test passed, X check failed
+RTL of the commit above     ``read_96k`` 13,242 73       test passed, X check failed
+Later RTL, W last bit reset ``tur``      840    36       passed
+Later RTL, W last bit reset ``read_96k`` 13,242 210      passed
+=========================== ============ ====== ======== ===========================
+
+On the first netlist ``axi_req_o.w.last`` was unknown from reset until the
+first W beat (343 of 830 cycles after reset in ``tur``), because the DMA's two W
+output slots had no reset. Every other control output was known. The last two
+rows are a netlist of later RTL in which the slots keep ``last`` in reset
+flip-flops, and both tests pass there with no unknown control output.
+
+Layout by unit
+~~~~~~~~~~~~~~
+
+The whole design is far over 40,000 cells, and at the small configuration it
+still has 117,059, so we lay out the units one by one. ``make signoff-units``
+takes each unit through synthesis, layout and the equivalence check of the
+routed netlist, all from ``syn/config.mk`` and ``syn/constraints.sdc``. A unit
+passes when the router leaves every net routed with no DRC or antenna
+violation, setup and hold slack are non-negative at the slow (WC) and fast (BC)
+corners, and the routed netlist is proved equal to the unit's RTL. Every port
+has its own minimum and maximum delay from the constraints. Each run used 2
+threads, with two units running at a time.
+
+Two settings were added to ``syn/config.mk`` during these runs:
+
+- A unit laid out alone brings all of its internal ports to the die edge.
+  ``mo_sqf`` has 4,562 of them, more than pins on every second track can take
+  at 40% utilization, so pins now take every track.
+- The first layout of ``mo_rx`` left 338 DRC violations, nearly all on M4 at
+  the pin column of one of its two ``fakeregfile_128x64`` macros, where an M5
+  track crossed the column. The column of the other macro lay between tracks
+  and routed cleanly. ``syn/macro_snap.tcl`` now runs after macro placement and
+  moves each macro by less than one M5 pitch, so that its pin column lies half
+  way between two tracks. Centring the columns on tracks instead doubled the
+  violations (658).
+
+Worst slack is the worse of the two corners. Cells placed counts every
+standard cell of the final layout, taps and buffers included. Every net was
+routed in every run.
+
+=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
+Unit        Cells  Cells placed Macros Setup WNS (ps) Hold WNS (ps) DRC   Nets routed Layout (s) Routed netlist
+=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
+``mo_tx``   3,402  4,661        0      442.5          14.6          0     4,966       176        equivalent
+``mo_tag``  10,524 15,495       3      465.4          19.1          0     14,915      172        equivalent
+``mo_rx``   17,866 22,438       2      394.9          14.6          **3** 22,706      2,641      equivalent
+``mo_rtt``  24,480 32,848       1      139.5          11.7          0     31,757      433        equivalent
+``mo_sqf``  25,999 33,434       0      355.1          19.0          0     35,740      886        equivalent
+``mo_regs`` 40,724 60,423       0      347.4          19.6          0     59,839      1,582      equivalent
+=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
+
+Five units pass. ``mo_rx`` meets timing and its routed netlist is equivalent,
+but the router left 3 violations on M4 (2 metal spacing, 1 end of line) after
+20 rounds, beside the pin columns of its two macros, so its layout fails. Its
+run took 44 minutes because the machine was loaded, against 8 for ``mo_rtt``.
+
+Not run
+~~~~~~~
+
+- ``mo_cpl`` (31,140 cells, four ``fakeregfile_128x64``) was stopped in
+  placement when time ran out. It has the same macros as ``mo_rx``.
+- ``mo_dma`` (55,944 cells) and ``mo_tm`` (112,880 cells) were not laid out.
+  Both have been proved equivalent as synthesized netlists.
+- The whole engine at the small configuration (117,059 cells) was synthesized
+  and proved equivalent, but not laid out.
+- The whole-design netlist of ``make synth`` has not been proved equivalent.
+  The per-unit netlists that were proved come from separate runs of synthesis.
