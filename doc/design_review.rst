@@ -260,9 +260,10 @@ the command timer window were recomputed and hold.
        recovery after a Task Management Response that followed it on the
        link, so the abort result wins and the command completes with 0x81.
      - serious
-     - Not fixed. The fix is to hold a Task Management Response event until
-       no answer is held in the receive router. Listed in the known issues.
-     - none yet
+     - The receive router holds a Task Management Response, or a Reject of
+       a Task Management Request, at its last beat while an earlier answer
+       is held, so recovery sees the answers of a tag in link order.
+     - ``tm_abort_races_held_response``; ``tm_abort_races_response``
    * - R3-4
      - An Abort Task target answered while the walk pipeline holds it is
        still counted as found, so the request is sent and the entry shows
@@ -276,8 +277,8 @@ the command timer window were recomputed and hold.
      - moderate
      - The specification states the bound at the ports as the later of 300
        cycles and the end of a packet already started.
-     - ``tm_lu_reset_other_lun`` (reads only); a write-streaming variant is
-       not written
+     - ``tm_lu_reset_other_lun`` (reads); ``tm_lu_reset_write_stream``
+       (Data Out streaming)
    * - R3-6
      - Sequence numbers held by timed-out requests are freed only by a late
        answer or a reset, so after 32 such requests slot 7 declares the
@@ -290,6 +291,52 @@ the command timer window were recomputed and hold.
        after a command has been live for 65,536 ticks, which delays its
        expiry by up to CMD_TIMEOUT ticks.
      - minor
-     - Not fixed. Software should set CMD_TIMEOUT before enabling the
-       engine. Listed in the known issues.
-     - none
+     - The timer sweep marks a tag aged once its age passes half the stamp
+       range, and an aged tag counts as past any CMD_TIMEOUT.
+     - recovery unit bench ``tm_unit_timeout_raised``; ``tm_timeout_raised``
+       (long list, simulator only)
+
+Query write data path
+---------------------
+
+Sending a Query write's data through the RTT engine (the "Query write data"
+section of ``doc/architecture.rst``) changed the transmit side, so the
+change had a paper review against the specification before its tests were
+run. The cases below are the faults it showed. Each was settled in the
+specification and checked by a test written from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - A read error on a later part of a segment can come back after the
+       segment has been offered to the packet arbiter but before its header
+       leaves (behind a task management hold or another packet). The rule
+       "not sent if the header has not gone out" then depends on a cycle the
+       ports can't show, for Data Out and for a Query write.
+     - moderate
+     - The specification gives the boundary in bytes: an error on the first
+       16 bytes means not sent, and after those either outcome is allowed.
+     - ``query_write_cases``; ``dout_read_error``
+   * - R4-2
+     - With one parked Query write, a second Query write stops every
+       command behind it until the first one's data is read, which the
+       first wording ("commands behind it do not wait") did not allow.
+     - minor
+     - The specification bounds the waiting Query writes to one and defines
+       the transmit order as the order in which commands become ready.
+     - ``query_write_cases``
+   * - R4-3
+     - A Data In for a Query read passes the direction check and is written
+       through the Query's scatter list, although a Query read's data comes
+       back in its Query Response.
+     - moderate
+     - An RTT or Data In for any Query is refused as a UPIU on a non-data
+       command (0x10).
+     - ``query_write_cases``
