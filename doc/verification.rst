@@ -24,7 +24,7 @@ The proofs need SymbiYosys, Yosys with its ``read_slang`` front end (and the
 ``make formal`` runs every job into ``$(BUILD)/formal``, ``JOBS`` at a time,
 and prints one line per job with its result and run time. It fails if a proof
 fails, times out (1,500 s per job by default, ``FORMAL_TIMEOUT``), cannot find
-its tools or does not run. ``make ci`` runs it after the tests. A proof that
+its tools or does not run. ``make ci`` runs it beside the other checks. A proof that
 finds a bug stays in the list and is marked in ``dv/formal/run.sh`` as a known
 failure with its reason.
 
