@@ -311,7 +311,10 @@ module mo_fv_cpl_once
   end
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_list
-    assign list_node[q][0] = u_cpl.u_list.head_q[q];
+    // A head moves in the cycle after its pop, so until then the list starts
+    // at the popped tag's successor.
+    assign list_node[q][0] = u_cpl.u_list.advance_q[q]
+        ? u_cpl.u_list.next_q[u_cpl.u_list.head_q[q]] : u_cpl.u_list.head_q[q];
     for (genvar k = 1; k < ListLength; k++) begin : gen_node
       assign list_node[q][k] = u_cpl.u_list.next_q[list_node[q][k-1]];
     end
@@ -443,6 +446,11 @@ module mo_fv_cpl_once
     always_comb begin
       if (rst_ni) begin
         list_count : assert (32'(u_cpl.u_list.count_q[q]) <= ListLength);
+        if (u_cpl.u_list.advance_q[q]) begin
+          list_advance :
+          assert (!u_cpl.pop_q && $countones(u_cpl.u_list.advance_q) == 1 && u_cpl.u_list.count_q[q] != '0
+                  && u_cpl.u_list.head_q[q] == u_cpl.u_list.popped_tag_q);
+        end
         if (u_cpl.u_list.count_q[q] != '0) begin
           list_tail :
           assert (list_node[q][32'(u_cpl.u_list.count_q[q])-1] == u_cpl.u_list.tail_q[q]);
