@@ -132,13 +132,17 @@ k-induction or abc pdr, in 12 jobs.
 | Every tag retires within 9 cycles of the later of its answer and its task management scope release, once drained | proved, unbounded |
 
 Mutants (`make mutants`): 30 one-line faults drawn across the units, 29
-killed and one waived as equivalent (`dv/mutants/waivers.tsv`), in 295 s on
+killed and one waived as equivalent (`dv/mutants/waivers.tsv`), in 295 s alone on
 a loaded machine. Row m017 left the table when its line was rewritten, and
 m031 was drawn in its place.
 
-Coverage (`make coverage`, the whole test list and the unit benches): 96.8% of
+Coverage (`make coverage`, the whole test list and the unit benches): 97.2% of
 RTL lines and 96.5% of branches, 15 of the 16 cover points of
 `dv/coverage/points.tsv`.
+
+`bash .ci/run` on a clean clone took 549 s on 8 cores: 97 instrumented unit
+and top-level runs and 34 runs in the second simulator passed, every proof
+passed, and the mutants took 411 s beside the rest.
 
 Sign-off runs outside CI (details in `doc/verification.rst`, Sign-off runs).
 The equivalence checker proves each unit's netlist and the whole engine at
@@ -181,6 +185,9 @@ switched off (`doc/protocol_model.rst`).
   shared machine. Five units are laid out and pass (`mo_tx`, `mo_tag`,
   `mo_rtt`, `mo_sqf`, `mo_regs`). `mo_rx` keeps 3 router DRC violations next
   to its macros, and `mo_cpl`, `mo_dma` and `mo_tm` have not been laid out.
+- `make ci` ends with make's note that one job slot was not handed back
+  ("Exiting with 7 jobserver tokens available"). The result is not affected,
+  but a slot is lost for the rest of the run.
 - Mutant m025 is waived as equivalent by reading (a wider zero pad inside a
   cast of the same width), without an equivalence proof.
 - The proofs assume the timer settings stay constant, which software keeps
