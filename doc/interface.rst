@@ -450,8 +450,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0004
      - VERSION
      - RO
-     - 0x00020000
-     - 0x00020000
+     - [15:0] minor, [31:16] major
+     - 0x00010000 (1.0)
    * - 0x0008
      - CAPS
      - RO
