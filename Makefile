@@ -217,6 +217,29 @@ mutants:
 	@$(PYTHON) dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
 	  --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' $(if $(ONLY),--only $(ONLY))
 
+# A waived survivor is proved equal to the design by eqy. Its module is read
+# from a copy of rtl/ and from a second copy with the mutant applied, so the
+# proof fails if the row no longer matches its line.
+EQUIV_MUTANTS := m025
+MUTANT_EQUIV_DIR = $(BUILD)/mutant-equiv
+
+.PHONY: mutant-equiv $(addprefix mutant-equiv-,$(EQUIV_MUTANTS))
+
+mutant-equiv: $(addprefix mutant-equiv-,$(EQUIV_MUTANTS))
+
+$(addprefix mutant-equiv-,$(EQUIV_MUTANTS)): mutant-equiv-%:
+	@rm -rf $(MUTANT_EQUIV_DIR)/$* && mkdir -p $(MUTANT_EQUIV_DIR)/$*/gold $(MUTANT_EQUIV_DIR)/$*/gate
+	@cp -r rtl $(MUTANT_EQUIV_DIR)/$*/gold/ && cp -r rtl $(MUTANT_EQUIV_DIR)/$*/gate/
+	@$(PYTHON) dv/mutants/apply.py $* $(MUTANT_EQUIV_DIR)/$*/gate
+	@echo "mutant-equiv: eqy $*"
+	@start=$$(date +%s); rc=0; \
+	  ( cd $(MUTANT_EQUIV_DIR)/$* && eqy -f -j $(JOBS) -d proof $(CURDIR)/dv/mutants/$*.eqy ) \
+	    > $(MUTANT_EQUIV_DIR)/$*/eqy.log 2>&1 || rc=$$?; \
+	  echo "mutant-equiv: $* eqy exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'Failed to prove|Successfully proved designs equivalent|DONE' $(MUTANT_EQUIV_DIR)/$*/eqy.log || true; \
+	  [ $$rc -eq 0 ] && [ -f $(MUTANT_EQUIV_DIR)/$*/proof/PASS ] \
+	    || { tail -20 $(MUTANT_EQUIV_DIR)/$*/eqy.log; echo "error: $* is not proved equivalent"; exit 1; }
+
 # MODELS
 model:
 	$(MAKE) -C dv/model model BUILD=$(abspath $(BUILD))/model

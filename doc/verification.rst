@@ -344,6 +344,30 @@ not be run. A build error is no kill, and the testbench's cycle watchdog is
 one. The mutant runs start beside the runs of the unmutated design, and a
 mutant whose test fails on the unmutated design is reported as not run.
 
+A survivor is waived only when eqy proves it equivalent. ``make
+mutant-equiv`` copies ``rtl/`` twice, applies the mutant's row to the second
+copy and runs eqy on the mutated module from its ``.eqy`` file in
+``dv/mutants``. The target fails if the row no longer matches its line, if eqy
+gives no answer or if any partition is left unproved. Both copies are read
+with ``SYNTHESIS`` defined, which leaves out the assertion blocks that the
+proof front end cannot read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Module
+     - Result
+     - Time
+   * - m025
+     - ``mo_sqf_buf``
+     - equivalent, all 1,191 partitions proved by the SAT strategy
+     - 102 s with ``JOBS=2``
+
+The same run with ``full_o`` changed in the second copy fails on that
+partition, so the setup does find a difference where one exists. The proof
+is not part of ``make ci``.
+
 Sign-off runs
 -------------
 

@@ -100,17 +100,23 @@ def baseline(test, root, work, templates, timeout):
     return passed(log, code)
 
 
-def mutant(row, root, work, templates, timeout):
-    target = work / row["id"]
-    copy_tree(root, target / "tree")
-    path = target / "tree" / row["file"]
+def apply(row, tree):
+    path = Path(tree) / row["file"]
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone", ""
+        return False
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     path.write_text("\n".join(lines))
+    return True
+
+
+def mutant(row, root, work, templates, timeout):
+    target = work / row["id"]
+    copy_tree(root, target / "tree")
+    if not apply(row, target / "tree"):
+        return "line gone", ""
 
     log = target / "run.log"
     code = run(command_for(row["test"], templates), target / "tree", log, timeout)

@@ -91,6 +91,7 @@ needs and checks that every tool is on the path before it calls `make ci`.
 | `make formal` | the SymbiYosys proofs |
 | `make coverage` | the test list with line, branch and cover point coverage, at least 90% of lines and branches |
 | `make mutants` | the 30 one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutant-equiv` | the equivalence proof of each waived mutant (outside CI) |
 | `make run TEST=name SEED=n` | one top-level test |
 | `make synth` | synthesis of the whole design at 600 MHz on ASAP7, slow corner |
 | `make equiv-units`, `make gate-test`, `make signoff-units` | sign-off runs outside CI: equivalence by unit, the gate netlist in one top-level test, layout by unit (`doc/verification.rst`) |
@@ -133,7 +134,8 @@ k-induction or abc pdr, in 12 jobs.
 
 Mutants (`make mutants`): 30 one-line faults drawn across the units, 29
 killed and one waived as equivalent (`dv/mutants/waivers.tsv`), in 295 s alone on
-a loaded machine. Row m017 left the table when its line was rewritten, and
+a loaded machine. The waived one, m025, is proved equivalent by eqy
+(`make mutant-equiv`, 102 s). Row m017 left the table when its line was rewritten, and
 m031 was drawn in its place.
 
 Coverage (`make coverage`, the whole test list and the unit benches): 97.2% of
@@ -188,7 +190,5 @@ switched off (`doc/protocol_model.rst`).
 - `make ci` ends with make's note that one job slot was not handed back
   ("Exiting with 7 jobserver tokens available"). The result is not affected,
   but a slot is lost for the rest of the run.
-- Mutant m025 is waived as equivalent by reading (a wider zero pad inside a
-  cast of the same width), without an equivalence proof.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
