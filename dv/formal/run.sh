@@ -78,7 +78,12 @@ take_slot() {
       token=none
       return
     fi
-    IFS= read -r -N 1 -t 0.2 -u "$slots" token && return
+    # A read can time out (status 142) just after it has taken a byte, which
+    # is then left in token. Test the byte rather than the status, or the slot
+    # is lost to the whole make call.
+    token=
+    IFS= read -r -N 1 -t 0.2 -u "$slots" token
+    [ -n "$token" ] && return
     reap_finished
   done
 }

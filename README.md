@@ -187,8 +187,5 @@ switched off (`doc/protocol_model.rst`).
   shared machine. Five units are laid out and pass (`mo_tx`, `mo_tag`,
   `mo_rtt`, `mo_sqf`, `mo_regs`). `mo_rx` keeps 3 router DRC violations next
   to its macros, and `mo_cpl`, `mo_dma` and `mo_tm` have not been laid out.
-- `make ci` ends with make's note that one job slot was not handed back
-  ("Exiting with 7 jobserver tokens available"). The result is not affected,
-  but a slot is lost for the rest of the run.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
