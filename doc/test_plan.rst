@@ -233,6 +233,11 @@ the doorbell write to the first beat of the request on the transmit stream.
    * - ``tm_expire_together``
      - six commands expiring in one sweep
      - each escalated and aborted, six 0x44 entries logged (DR-8)
+   * - ``tm_dout_read_error_abort``
+     - read error in the second Data Out segment of a write that the device
+       never answers, reads and writes on other LUNs
+     - at most two segments sent, the tag expired and aborted by slot 7,
+       error 0x20 kept, 0x20, 0x24 (if padded) and 0x44 logged (DR-6)
    * - ``tm_timeout_max``
      - CMD_TIMEOUT 32,767 with TICK 256 (8.4 million cycles)
      - expiry inside the window of CMD_TIMEOUT to CMD_TIMEOUT + 2 ticks

@@ -47,6 +47,7 @@ class tb_tm_tests extends tb_tests;
       "tm_target_reset": reset_under_traffic(TmFunctionTargetReset);
       "tm_escalation_fatal": tm_escalation_fatal();
       "tm_expire_together": tm_expire_together();
+      "tm_dout_read_error_abort": tm_dout_read_error_abort();
       "tm_timeout_max": tm_timeout_max();
       "tm_reject_slot": tm_reject_slot();
       "tm_software_slot_timeout": tm_software_slot_timeout();
@@ -724,6 +725,72 @@ class tb_tm_tests extends tb_tests;
     wait_tm_entries();
     expect_logs(logs, "six command timeouts");
     device.silent = 1'b0;
+    finish_tm();
+  endtask
+
+  // READ ERROR UNDER DATA OUT, NO ANSWER
+  // The device never gets the rest of the write and never answers it, so
+  // the command timer expires the tag and slot 7 aborts it while commands on
+  // other LUNs complete. The read error stays the command's error code.
+  task tm_dout_read_error_abort();
+    localparam int unsigned Tick = 256;
+    localparam int unsigned Timeout = 64;
+    int unsigned error_offset = 8192 + 4000;
+    tb_cmd victim;
+    tb_cmd others[$];
+    tb_dev_task victim_task;
+    tb_dev_tm request;
+    int unsigned last_count = 0;
+    int unsigned quiet = 0;
+    bit header_out = 1'b0;
+
+    tm_setup();
+    set_timers(Tick, Timeout, 1024);
+    victim = host.write10(0, 8'h00, take_lba(16), 16, 48);
+    victim.manual = 1'b1;
+    victim.lenient_data = 1'b1;
+    victim.any_transfer = 1'b1;
+    victim.response_dropped = 1'b1;
+    victim.expected_error = 8'h20;
+    void'(model.expect_tm_for(EscalationSlot, TmFunctionAbortTask, victim));
+    g_cfg.add_error(victim.address_of(error_offset), 1, 2'b10, 1'b1, 1'b0);
+    host.submit(victim);
+    others.push_back(host.read10(0, 8'h01, take_lba(8), 8, 40));
+    others.push_back(host.write10(0, 8'h01, take_lba(8), 8, 40));
+    others.push_back(host.read10(0, 8'h02, take_lba(3), 3, 0));
+    foreach (others[i]) host.submit(others[i]);
+    wait_task(victim, victim_task);
+    device.push(device.make_rtt(victim_task, 32768));
+    device.push(device.make_rtt(victim_task, 32768));
+
+    // Data Out stops within the second segment
+    while (quiet < 4000) begin
+      @(negedge vif.clk);
+      if (victim.data_out_log.size() != last_count) begin
+        last_count = victim.data_out_log.size();
+        quiet = 0;
+      end else quiet++;
+    end
+    tb_log::check(victim.data_out_log.size() <= 2, $sformatf("%0d Data Out segments sent past a read error in segment 1", victim.data_out_log.size()));
+    foreach (victim.data_out_log[i]) begin
+      int unsigned offset = victim.data_out_log[i].word2();
+      if (offset <= error_offset && error_offset < offset + victim.data_out_log[i].segment_length()) header_out = 1'b1;
+    end
+    foreach (others[i]) wait_completed(others[i]);
+
+    // Expiry comes CMD_TIMEOUT to CMD_TIMEOUT + 2 ticks after allocation.
+    wait_request(EscalationSlot, request, 0, Tick * (Timeout + 4) + WalkBound);
+    tb_log::check(request != null && request.function_code == TmFunctionAbortTask && request.target_tag == victim_task.tag,
+                  "slot 7 did not abort the write with a read error");
+    wait_completed(victim);
+    tb_log::check(model.engine_answered(victim), "the write with a read error was not aborted by escalation");
+    wait_tm_entries();
+    tb_log::info($sformatf("tm_dout_read_error_abort: %0d segments sent, error segment %s", victim.data_out_log.size(),
+                           header_out ? "sent with zeros" : "not sent"));
+    expect_log(8'h20, victim_task.tag, 1, 2, "a read error under Data Out");
+    if (header_out) expect_log(8'h24, victim_task.tag, 1, 4, "the zero fill of a Data Out segment");
+    expect_log(8'h44, victim_task.tag, -1, SourceRecovery, "the timeout of the write with a read error");
+    g_cfg.error_ranges.delete();
     finish_tm();
   endtask
 
