@@ -174,7 +174,8 @@ switched off (`doc/protocol_model.rst`).
 - One cover point is not reached (`dv/coverage/known_misses`): 16 AXI reads
   outstanding.
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
-  simulator from `dv/tests/testlist_long`, outside `make ci`.
+  simulator from `dv/tests/testlist_long` (in `make ci` through
+  `make test-sim`), and the coverage figures do not include it.
 - With 8 scatter entries cached per tag, the 1.3 KiB list lookahead holds
   only for entries of about 333 bytes or more.
 - The Data In write buffer uses 128-bit rows in a one-read, one-write RAM
