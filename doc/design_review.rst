@@ -5,9 +5,13 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan added six more
 cases (R2-1 to R2-6). Each row gives the case, its severity, the fix taken
-and the test, proof or run that covers it. "Planned" means the unit or the
-test is not built yet, and the case is in the test plan
-(``doc/test_plan.rst``).
+and the test, proof or run that covers it. The tests are described in
+``doc/test_plan.rst``.
+
+Every test named in the tables passed in one run in the simulator on the
+current RTL, with the seeds of its test list, and every proof named passed in
+one ``make formal`` run. The figures in parentheses come from that run. The
+message model rules are checked by ``make model``, which was not run again.
 
 Ordinary operation
 ------------------
@@ -27,8 +31,8 @@ Ordinary operation
      - serious
      - A retiring flag set by the pick and cleared by the free; the picker
        cancels a first-stage candidate equal to the second-stage pick.
-     - proof ``tm_retire`` (one record per allocation); ``mo_tm``
-       assertion that no tag is picked twice, in every test; ``rw_random``
+     - proof ``tm_retire`` (one record per allocation); ``pick_once_a`` in
+       ``mo_tm``, in every test; ``rw_random``
    * - DR-2
      - A Data In burst that spans a packet end waits for the tag's next
        packet while other tags' data queues behind it.
@@ -76,9 +80,14 @@ Limits, errors and mode changes
        that declared its length unfinished, and transmit hangs.
      - serious
      - The packet is padded with zeros to its length, the error is recorded
-       and the tag's later grants are discarded. Escalation by Abort Task
-       is planned with task management.
-     - ``dout_read_error``
+       and the rest of the grant and the tag's later grants are discarded.
+       There is no separate escalation. A device that waits for the missing
+       data and never answers leaves the tag to the command timer, and slot
+       7 then sends Abort Task.
+     - ``dout_read_error`` (error 4,000 bytes into the second segment, reads
+       and writes on other LUNs, device answers);
+       ``tm_dout_read_error_abort`` (the same with no answer, tag expired and
+       aborted by slot 7)
    * - DR-7
      - A failed abort answer resumes a tag whose RTT was dropped, and the
        tag is never reported again.
@@ -130,8 +139,9 @@ Budgets
      - serious
      - One shared sweep with slots joining mid-pass; walk fields in
        flip-flops.
-     - ``tm_walk_join``, ``tm_lu_reset_other_lun`` (both measure the
-       doorbell to the request's first beat)
+     - ``tm_lu_reset_other_lun`` (request's first beat 264 cycles after the
+       doorbell with 256 tags in flight), ``tm_walk_join`` (264 cycles with
+       seven slots walking)
    * - DR-13
      - One-port buffers with 128-bit rows can't carry 8 bytes per cycle at
        odd alignment.
@@ -139,8 +149,9 @@ Budgets
      - The Data Out buffer uses 256-bit rows with an assembly register. The
        Data In buffer uses a one-read, one-write RAM with 128-bit rows,
        which carries 16 bytes each way per cycle.
-     - ``perf_read_q1``, ``perf_read_q32``, ``perf_write_fill_q1``,
-       ``perf_write_fill_q32``; DMA unit bench ``dma_perf``
+     - ``perf_read_q1``, ``perf_read_q32`` (receive ready low on 0.04% of
+       valid cycles), ``perf_write_fill_q1``, ``perf_write_fill_q32`` (Data
+       Out fill 99.93% or more); DMA unit bench ``dma_perf``
    * - DR-14
      - An 8-descriptor read ahead of a new grant's first read overruns the
        RTT to Data Out budget.
@@ -148,19 +159,24 @@ Budgets
      - Descriptor and list reads of at most 4 beats, and the first read of a
        new grant jumps the AR queue.
      - ``perf_write_latency_q1``, ``perf_write_latency_q32``,
-       ``perf_write_latency_busy`` (target missed, see the known issues)
+       ``perf_write_latency_busy`` (at most 174 cycles against 175 with
+       descriptor traffic on other queues)
    * - DR-15
      - One list entry of lookahead is below the bandwidth-delay product with
        512-byte entries.
      - moderate
-     - Eight entries cached per tag, refilled four at a time.
-     - DMA unit bench ``dma_perf`` (512-byte entries)
+     - Eight entries cached per tag, refilled four at a time. This keeps
+       1.3 KiB ahead only for entries of about 333 bytes or more.
+     - DMA unit bench ``dma_perf`` (reads of 64 KiB over 512-byte entries,
+       receive ready low on 0.02% of valid cycles against a limit of 5%).
+       Writes over 512-byte entries are not measured.
    * - DR-16
      - A 16-bit stamp wrap can hide an expired tag.
      - moderate
      - Prescaler of at least 256 cycles, timeout of at most 32,767 ticks,
        sticky expired flag.
-     - ``tm_timeout_max``
+     - ``tm_timeout_max`` (TICK 256, CMD_TIMEOUT 32,767, long list,
+       simulator only)
 
 Second reading
 --------------
@@ -229,7 +245,8 @@ section of ``doc/interface.rst`` and the recovery unit) had its own paper
 review after it was built. The reviewer worked cases through the documents
 and checked each one against the RTL. The walk budget (request offered 261
 cycles after the doorbell with 256 tags, about 290 with all eight slots) and
-the command timer window were recomputed and hold.
+the command timer window were recomputed and hold. The tests measure 264
+cycles from the doorbell to the request's first beat (DR-12).
 
 .. list-table::
    :header-rows: 1
