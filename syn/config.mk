@@ -37,3 +37,11 @@ export PLACE_DENSITY ?= 0.60
 
 # The reset port gets its delays once placement has buffered the reset net.
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delays.tcl
+
+# UNIT SETTINGS: MO_DMA AND MO_TM
+# mo_tm lays out with the common settings above. mo_dma has 59 register file
+# macros, and two of them were left with vias on the first M5 track inside
+# their pin column, so routing keeps V4 off that track.
+ifeq ($(DESIGN_NAME),mo_dma)
+export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
+endif
