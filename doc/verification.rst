@@ -465,13 +465,41 @@ but the router left 3 violations on M4 (2 metal spacing, 1 end of line) after
 20 rounds, beside the pin columns of its two macros, so its layout fails. Its
 run took 44 minutes because the machine was loaded, against 8 for ``mo_rtt``.
 
+``mo_dma`` and ``mo_tm`` were laid out at full size from the RTL of the commit
+"Update the write latency and fill figures from the final run", by
+``make synth-unit``, ``make pnr`` and ``make equiv-routed`` in turn, with
+``JOBS`` at 3 for ``mo_dma`` and 2 for ``mo_tm``. That RTL synthesizes to more
+cells than the netlists of the equivalence table. Because ``make pnr`` prints
+the worse of the two corners, we read the worst slack of each corner by hand
+with ``report_checks -corner`` on the final layout and its extracted
+parasitics. ``drt::check_drc`` on both final DEF files found no violation.
+
+=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
+Unit        Cells   Cells placed Macros Setup WC (ps) Setup BC (ps) Hold WC (ps) Hold BC (ps) DRC Antenna Nets routed Layout (s) Routed netlist
+=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
+``mo_dma``  59,034  101,213      59     12.6          368.4         9.6          **-3.4**     0   0       101,967     512        equivalent
+``mo_tm``   114,123 142,714      0      35.6          528.6         40.6         11.5         0   0       139,602     582        equivalent
+=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
+
+``mo_tm`` passes with the common settings. ``mo_dma`` fails hold at the fast
+corner on 5 endpoints, the ``wdata_in`` pins of one macro
+(``u_list/u_state_ram``, bank 1, column 0), each driven through one inverter
+from ``u_list/work_left_q[4]``, ``[5]``, ``[7]``, ``[12]`` or
+``u_list/work_addr_q[40]``. Hold repair before routing left a worst hold slack
+of 0.009 ps, and the routed wires took the rest. The first run of ``mo_dma`` left 14 router
+violations at the pin columns of two of its 59 macros, where vias on the first
+M5 track inside the column landed on M4 between the macro's power straps, and
+extraction refused the two shorts among them. For ``mo_dma`` alone,
+``syn/macro_pin_keepout.tcl`` now blocks V4 on that track before detailed
+routing, and the second run above routed with no violation.
+
 Not run
 ~~~~~~~
 
 - ``mo_cpl`` (31,140 cells, four ``fakeregfile_128x64``) was stopped in
   placement when time ran out. It has the same macros as ``mo_rx``.
-- ``mo_dma`` (55,944 cells) and ``mo_tm`` (112,880 cells) were not laid out.
-  Both have been proved equivalent as synthesized netlists.
+- ``mo_dma`` has not been laid out again with a hold margin for the repair
+  before routing. We stopped after its two runs.
 - The whole engine at the small configuration (117,059 cells) was synthesized
   and proved equivalent, but not laid out.
 - The whole-design netlist of ``make synth`` has not been proved equivalent.
