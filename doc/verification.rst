@@ -493,13 +493,17 @@ extraction refused the two shorts among them. For ``mo_dma`` alone,
 ``syn/macro_pin_keepout.tcl`` now blocks V4 on that track before detailed
 routing, and the second run above routed with no violation.
 
+A third run of ``mo_dma`` sets ``HOLD_SLACK_MARGIN`` to 10 ps for that unit
+alone, so that hold repair before routing leaves room for the routed wires.
+It passes: worst setup slack 36.2 ps and worst hold slack 2.6 ps over both
+corners, no router DRC or antenna violation, all 101,618 nets routed, and the
+routed netlist is equivalent to the RTL (53 s).
+
 Not run
 ~~~~~~~
 
 - ``mo_cpl`` (31,140 cells, four ``fakeregfile_128x64``) was stopped in
   placement when time ran out. It has the same macros as ``mo_rx``.
-- ``mo_dma`` has not been laid out again with a hold margin for the repair
-  before routing. We stopped after its two runs.
 - The whole engine at the small configuration (117,059 cells) was synthesized
   and proved equivalent, but not laid out.
 - The whole-design netlist of ``make synth`` has not been proved equivalent.

@@ -44,4 +44,7 @@ export PRE_CTS_TCL = $(SYN_DIR)/reset_delays.tcl
 # their pin column, so routing keeps V4 off that track.
 ifeq ($(DESIGN_NAME),mo_dma)
 export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
+# Hold repair ends 10 ps above zero, because routed wires to the macro data
+# pins took up to 3.4 ps of the hold slack that repair had left.
+export HOLD_SLACK_MARGIN = 10
 endif
