@@ -27,6 +27,7 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
 
 # FLOORPLAN AND PLACEMENT
 # A unit laid out alone carries its wide internal ports to the die edge, which
