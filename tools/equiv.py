@@ -50,6 +50,9 @@ def main():
     parser.add_argument("--memory", type=int, default=8, help="resident GB")
     args = parser.parse_args()
 
+    # The verdict is kept in result.txt for the layout table, so an old one goes first.
+    (args.workdir / "result.txt").unlink(missing_ok=True)
+
     for path in [args.netlist, *map(Path, args.lib)]:
         if not path.is_file():
             print(f"error: {path} is missing")
@@ -137,7 +140,9 @@ def main():
         match = re.search(r"Verdict: (.*)", line)
         if match:
             detail = match.group(1)
-    print(f"equivalence {args.top}: {verdict} in {seconds:.0f} s ({detail or 'no verdict line'})")
+    line = f"equivalence {args.top}: {verdict} in {seconds:.0f} s ({detail or 'no verdict line'})"
+    print(line)
+    (work / "result.txt").write_text(line + "\n")
     return 0 if code == 0 else 1
 
 

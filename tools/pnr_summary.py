@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -24,41 +25,155 @@ INFO = [
     ("6_report.json", "finish__timing__fmax__clock:clk", "fmax (Hz)"),
 ]
 
+METRIC_FILES = ("6_report.json", "5_1_grt.json", "5_2_route.json")
+CORNERS = ("WC", "BC")
+CORNER_LINE = re.compile(r"^(\S+) (setup|hold) (-?[0-9.]+)$")
+CELLS_LINE = re.compile(r"^cells (\d+)$", re.MULTILINE)
+EQUIV_LINE = re.compile(r"^equivalence \S+: (.+) in \d+ s ")
+
+TABLE_HEAD = ["Unit", "Cells", "Cells placed", "Macros", "Setup WC (ps)", "Setup BC (ps)",
+              "Hold WC (ps)", "Hold BC (ps)", "DRC", "Antenna", "Unrouted nets",
+              "Routed netlist", "Layout (s)", "Result"]
+
+
+class ReportError(Exception):
+    pass
+
 
 def load(logdir, name):
     path = logdir / name
     if not path.is_file():
-        raise KeyError(f"{name} is missing")
-    return json.loads(path.read_text())
+        raise ReportError(f"{path} is missing")
+    try:
+        return json.loads(path.read_text())
+    except ValueError as error:
+        raise ReportError(f"{path} does not parse: {error}")
+
+
+def metric(files, name, key):
+    value = files[name].get(key)
+    if not isinstance(value, (int, float)):
+        raise ReportError(f"{name} has no number for {key}")
+    return value
+
+
+def unrouted_nets(files):
+    # Every net that global routing saw must be routed in detail.
+    routed = (metric(files, "5_2_route.json", "detailedroute__route__net")
+              + metric(files, "5_2_route.json", "detailedroute__route__net__special"))
+    return metric(files, "5_1_grt.json", "globalroute__design__nets") - routed
+
+
+def check(logdir):
+    failed = False
+    try:
+        files = {name: load(logdir, name) for name in METRIC_FILES}
+        for name, key, label in INFO:
+            print(f"{label}: {metric(files, name, key)}")
+        for name, key, label, good in CHECKS:
+            value = metric(files, name, key)
+            verdict = "ok" if good(value) else "FAILED"
+            failed |= not good(value)
+            print(f"{label}: {value} {verdict}")
+        unrouted = unrouted_nets(files)
+        verdict = "ok" if unrouted == 0 else "FAILED"
+        failed |= unrouted != 0
+        print(f"unrouted nets: {unrouted} {verdict}")
+    except ReportError as error:
+        print(f"error: layout metrics in {logdir}: {error}")
+        return 1
+    return 1 if failed else 0
+
+
+# TABLE
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def corner_slacks(path):
+    slacks = {}
+    for line in read_text(path).splitlines():
+        match = CORNER_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: line '{line}' does not parse")
+        slacks[(match.group(1), match.group(2))] = float(match.group(3))
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            if (corner, kind) not in slacks:
+                raise ReportError(f"{path} has no {kind} slack at {corner}")
+    return slacks
+
+
+def unit_row(build, top):
+    base = Path("asap7") / top / "base"
+    layout = build / "pnr" / top
+
+    match = CELLS_LINE.search(read_text(build / "synth" / top / "results.rpt"))
+    if not match:
+        raise ReportError(f"results.rpt of {top} has no cells line")
+    cells = int(match.group(1))
+
+    files = {name: load(layout / "logs" / base, name) for name in METRIC_FILES}
+    slacks = corner_slacks(layout / "reports" / base / "6_corner_slack.rpt")
+    drc = metric(files, "5_2_route.json", "detailedroute__route__drc_errors")
+    antenna = metric(files, "5_2_route.json", "detailedroute__antenna__violating__nets")
+    unrouted = unrouted_nets(files)
+
+    equiv_path = build / "equiv" / f"{top}_routed" / "result.txt"
+    match = EQUIV_LINE.match(read_text(equiv_path))
+    if not match:
+        raise ReportError(f"{equiv_path} does not parse")
+    equivalence = match.group(1)
+
+    seconds = read_text(layout / "layout_seconds.txt").strip()
+    if not seconds.isdigit():
+        raise ReportError(f"layout_seconds.txt of {top} holds '{seconds}'")
+
+    passed = (drc == 0 and antenna == 0 and unrouted == 0 and equivalence == "equivalent"
+              and min(slacks.values()) >= 0)
+    return [
+        f"`{top}`", f"{cells:,}",
+        f"{metric(files, '6_report.json', 'finish__design__instance__count__stdcell'):,}",
+        str(metric(files, "6_report.json", "finish__design__instance__count__macros")),
+        f"{slacks[('WC', 'setup')]:.1f}", f"{slacks[('BC', 'setup')]:.1f}",
+        f"{slacks[('WC', 'hold')]:.1f}", f"{slacks[('BC', 'hold')]:.1f}",
+        str(drc), str(antenna), str(unrouted), equivalence, f"{int(seconds):,}",
+        "pass" if passed else "FAIL",
+    ]
+
+
+def table(build, tops):
+    rows, errors = [], []
+    for top in tops:
+        try:
+            rows.append(unit_row(build, top))
+        except ReportError as error:
+            errors.append(f"error: {top}: {error}")
+            rows.append([f"`{top}`"] + ["missing"] * (len(TABLE_HEAD) - 1))
+    print("| " + " | ".join(TABLE_HEAD) + " |")
+    print("|" + "|".join(" --- " for _ in TABLE_HEAD) + "|")
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
+    for error in errors:
+        print(error)
+    failing = [top for top, row in zip(tops, rows) if row[-1] != "pass"]
+    if failing:
+        print(f"error: {len(failing)} of {len(rows)} units do not pass: {', '.join(failing)}")
+    return 1 if failing else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("logdir", type=Path)
+    parser.add_argument("--table", action="store_true", help="one row per unit named")
+    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("targets", nargs="+", help="a flow log folder, or units with --table")
     args = parser.parse_args()
 
-    failed = False
-    try:
-        files = {name: load(args.logdir, name) for name in ("6_report.json", "5_1_grt.json", "5_2_route.json")}
-        for name, key, label in INFO:
-            print(f"{label}: {files[name][key]}")
-        for name, key, label, good in CHECKS:
-            value = files[name][key]
-            verdict = "ok" if good(value) else "FAILED"
-            failed |= not good(value)
-            print(f"{label}: {value} {verdict}")
-
-        # Every net that global routing saw must be routed in detail.
-        design_nets = files["5_1_grt.json"]["globalroute__design__nets"]
-        routed = (files["5_2_route.json"]["detailedroute__route__net"]
-                  + files["5_2_route.json"]["detailedroute__route__net__special"])
-        verdict = "ok" if routed == design_nets else "FAILED"
-        failed |= routed != design_nets
-        print(f"nets routed: {routed} of {design_nets} {verdict}")
-    except (KeyError, ValueError) as error:
-        print(f"error: layout metrics in {args.logdir}: {error}")
-        return 1
-    return 1 if failed else 0
+    if args.table:
+        return table(args.build, args.targets)
+    return max(check(Path(target)) for target in args.targets)
 
 
 if __name__ == "__main__":

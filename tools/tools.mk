@@ -106,16 +106,18 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(PNR_TOP)/netlist.v) \
   WORK_HOME=$(abspath $(PNR_DIR)) OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(JOBS)
 
-.PHONY: pnr equiv equiv-routed equiv-units gate-test signoff-units
+.PHONY: layout pnr pnr-unit pnr-table equiv equiv-routed equiv-units gate-test
 
-# make pnr PNR_TOP=mo_tx, after make synth-unit UNIT=tx
-pnr:
+# make layout PNR_TOP=mo_tx, after make synth-unit UNIT=tx
+# The flow's own folders are cleared first, so no report of an earlier run is read.
+layout:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || { echo "error: FLOW_HOME does not hold the flow"; exit 1; }
 	@[ -f $(SYNTH_DIR)/$(PNR_TOP)/netlist.v ] || { echo "error: no netlist for $(PNR_TOP); run synthesis first"; exit 1; }
-	@mkdir -p $(PNR_DIR)
-	@echo "pnr: laypnr $(PNR_TOP)"
-	@$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route of $(PNR_TOP) failed"; exit 1; }
+	@rm -rf $(addprefix $(PNR_DIR)/,logs objects reports results layout_seconds.txt) && mkdir -p $(PNR_DIR)
+	@echo "layout: laypnr $(PNR_TOP)"
+	@start=$$(date +%s); rc=0; $(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || rc=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/layout_seconds.txt; \
+	  [ $$rc -eq 0 ] || { tail -40 $(PNR_DIR)/flow.log; echo "error: place and route of $(PNR_TOP) failed"; exit 1; }
 	@$(PYTHON) tools/pnr_summary.py $(PNR_DIR)/logs/asap7/$(PNR_TOP)/base
 
 # EQUIVALENCE
@@ -141,7 +143,7 @@ equiv:
 	  --netlist $(SYNTH_DIR)/$(EQUIV_TOP)/netlist.v --stages $(SYNTH_DIR)/$(EQUIV_TOP)/stages \
 	  --workdir $(EQUIV_DIR)/$(EQUIV_TOP) $(EQUIV_FLAGS)
 
-# make equiv-routed PNR_TOP=mo_rx after make pnr PNR_TOP=mo_rx
+# make equiv-routed PNR_TOP=mo_rx after make layout PNR_TOP=mo_rx
 equiv-routed:
 	@echo "equiv: eqcheck routed $(PNR_TOP)"
 	@$(PYTHON) tools/equiv.py --top $(PNR_TOP) --sources $(call equiv_sources,$(PNR_TOP)) \
@@ -166,25 +168,42 @@ equiv-units:
 	@! grep -q FAILED $(EQUIV_LOG)
 
 # UNITS LAID OUT ALONE
-# Units under 40,000 cells go through synthesis, layout and the equivalence
-# check of the routed netlist, one after the other. Every unit runs even if
-# an earlier one fails, and the target fails if any did.
-SIGNOFF_UNITS ?= tx tag rx rtt sqf cpl regs
-SIGNOFF_LOG = $(BUILD)/signoff_units.txt
+# The whole engine is far over 40,000 cells, so make pnr lays out every unit
+# alone from syn/config.mk and syn/constraints.sdc. Each unit goes through its
+# own synthesis, layout and the check of its routed netlist. Every unit runs
+# even if an earlier one fails, and the target fails if any did.
+PNR_UNITS ?= $(UNITS)
+PNR_STEPS_DIR = $(BUILD)/pnr/steps
 
-signoff-units:
-	@mkdir -p $(BUILD)
-	@: > $(SIGNOFF_LOG)
-	@for unit in $(SIGNOFF_UNITS); do \
-	  for step in "synth-unit UNIT=$$unit" "pnr PNR_TOP=mo_$$unit" "equiv-routed PNR_TOP=mo_$$unit"; do \
-	    start=$$(date +%s); \
-	    if $(MAKE) --no-print-directory $$step; then result=passed; else result=FAILED; fi; \
-	    echo "mo_$$unit $${step%% *} $$result $$(( $$(date +%s) - start )) s" | tee -a $(SIGNOFF_LOG); \
-	    [ $$result = passed ] || break; \
-	  done; \
-	done
-	@cat $(SIGNOFF_LOG)
-	@! grep -q FAILED $(SIGNOFF_LOG)
+# make pnr-unit UNIT=rx
+# Old results of the unit go first, so the table never shows a stale figure. A
+# layout that fails its checks still has its routed netlist checked, where the
+# flow wrote one.
+pnr-unit:
+	@[ -n "$(UNIT)" ] && [ -d rtl/$(UNIT) ] || { echo "error: give UNIT as one of: $(UNITS)"; exit 1; }
+	@rm -rf $(BUILD)/pnr/mo_$(UNIT) $(EQUIV_DIR)/mo_$(UNIT)_routed && mkdir -p $(PNR_STEPS_DIR)
+	@log=$(PNR_STEPS_DIR)/mo_$(UNIT).txt; : > $$log; failed=0; \
+	for step in "synth-unit UNIT=$(UNIT)" "layout PNR_TOP=mo_$(UNIT)" "equiv-routed PNR_TOP=mo_$(UNIT)"; do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$step; then result=passed; else result=FAILED; failed=1; fi; \
+	  echo "mo_$(UNIT) $${step%% *} $$result $$(( $$(date +%s) - start )) s" | tee -a $$log; \
+	  [ $$result = passed ] || { [ "$${step%% *}" = layout ] && \
+	    [ -f $(BUILD)/pnr/mo_$(UNIT)/results/asap7/mo_$(UNIT)/base/6_final.v ]; } || break; \
+	done; \
+	exit $$failed
+
+pnr:
+	@failed=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=1; done; \
+	$(MAKE) --no-print-directory pnr-table || failed=1; \
+	exit $$failed
+
+# The table of every unit in PNR_UNITS from the reports as they stand, for
+# units laid out by separate pnr-unit calls
+pnr-table:
+	@mkdir -p $(BUILD)/pnr
+	@$(PYTHON) tools/pnr_summary.py --table --build $(BUILD) $(addprefix mo_,$(PNR_UNITS)) \
+	  | tee $(BUILD)/pnr/table.md
 
 # GATE-LEVEL TEST
 # The top-level testbench runs the synthesized netlist of make synth through a
