@@ -38,3 +38,13 @@ export PLACE_DENSITY ?= 0.60
 
 # The reset port gets its delays once placement has buffered the reset net.
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delays.tcl
+
+# MO_RX AND MO_CPL MACROS
+# The fakeregfile_128x64 macros bring every signal pin out in one M4 column on
+# a vertical edge, beside the macro's own M4 straps. With a 2 um halo the placer
+# left that column 2.5 to 2.7 um from the next macro, and in that channel the
+# router left M4 spacing faults against the straps. The horizontal halo is
+# therefore 8 um for these two units.
+ifneq ($(filter mo_rx mo_cpl,$(DESIGN_NAME)),)
+export MACRO_PLACE_HALO = 8 2
+endif
