@@ -106,52 +106,79 @@ def corner_slacks(path):
     return slacks
 
 
-def unit_row(build, top):
+def unit_row(build, top, errors):
     base = Path("asap7") / top / "base"
     layout = build / "pnr" / top
 
-    match = CELLS_LINE.search(read_text(build / "synth" / top / "results.rpt"))
-    if not match:
-        raise ReportError(f"results.rpt of {top} has no cells line")
-    cells = int(match.group(1))
+    # A figure that cannot be read is shown as missing and its reason kept.
+    def figure(read):
+        try:
+            return read()
+        except ReportError as error:
+            errors.append(f"error: {top}: {error}")
+            return None
 
-    files = {name: load(layout / "logs" / base, name) for name in METRIC_FILES}
-    slacks = corner_slacks(layout / "reports" / base / "6_corner_slack.rpt")
-    drc = metric(files, "5_2_route.json", "detailedroute__route__drc_errors")
-    antenna = metric(files, "5_2_route.json", "detailedroute__antenna__violating__nets")
-    unrouted = unrouted_nets(files)
+    def cells():
+        match = CELLS_LINE.search(read_text(build / "synth" / top / "results.rpt"))
+        if not match:
+            raise ReportError(f"results.rpt of {top} has no cells line")
+        return int(match.group(1))
 
-    equiv_path = build / "equiv" / f"{top}_routed" / "result.txt"
-    match = EQUIV_LINE.match(read_text(equiv_path))
-    if not match:
-        raise ReportError(f"{equiv_path} does not parse")
-    equivalence = match.group(1)
+    def equivalence():
+        path = build / "equiv" / f"{top}_routed" / "result.txt"
+        match = EQUIV_LINE.match(read_text(path))
+        if not match:
+            raise ReportError(f"{path} does not parse")
+        return match.group(1)
 
-    seconds = read_text(layout / "layout_seconds.txt").strip()
-    if not seconds.isdigit():
-        raise ReportError(f"layout_seconds.txt of {top} holds '{seconds}'")
+    def seconds():
+        text = read_text(layout / "layout_seconds.txt").strip()
+        if not text.isdigit():
+            raise ReportError(f"layout_seconds.txt of {top} holds '{text}'")
+        return int(text)
 
-    passed = (drc == 0 and antenna == 0 and unrouted == 0 and equivalence == "equivalent"
+    files = {name: figure(lambda: load(layout / "logs" / base, name)) for name in METRIC_FILES}
+
+    def from_metrics(read):
+        if None in files.values():
+            return None
+        return figure(lambda: read(files))
+
+    slacks = figure(lambda: corner_slacks(layout / "reports" / base / "6_corner_slack.rpt"))
+    values = {
+        "cells": figure(cells),
+        "placed": from_metrics(lambda f: metric(f, "6_report.json", "finish__design__instance__count__stdcell")),
+        "macros": from_metrics(lambda f: metric(f, "6_report.json", "finish__design__instance__count__macros")),
+        "drc": from_metrics(lambda f: metric(f, "5_2_route.json", "detailedroute__route__drc_errors")),
+        "antenna": from_metrics(lambda f: metric(f, "5_2_route.json", "detailedroute__antenna__violating__nets")),
+        "unrouted": from_metrics(unrouted_nets),
+        "equivalence": figure(equivalence),
+        "seconds": figure(seconds),
+    }
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            values[f"{kind} {corner}"] = slacks[(corner, kind)] if slacks else None
+
+    passed = (None not in values.values() and values["drc"] == 0 and values["antenna"] == 0
+              and values["unrouted"] == 0 and values["equivalence"] == "equivalent"
               and min(slacks.values()) >= 0)
+
+    def show(key, form="{}"):
+        return "missing" if values[key] is None else form.format(values[key])
+
     return [
-        f"`{top}`", f"{cells:,}",
-        f"{metric(files, '6_report.json', 'finish__design__instance__count__stdcell'):,}",
-        str(metric(files, "6_report.json", "finish__design__instance__count__macros")),
-        f"{slacks[('WC', 'setup')]:.1f}", f"{slacks[('BC', 'setup')]:.1f}",
-        f"{slacks[('WC', 'hold')]:.1f}", f"{slacks[('BC', 'hold')]:.1f}",
-        str(drc), str(antenna), str(unrouted), equivalence, f"{int(seconds):,}",
-        "pass" if passed else "FAIL",
+        f"`{top}`", show("cells", "{:,}"), show("placed", "{:,}"), show("macros"),
+        show("setup WC", "{:.1f}"), show("setup BC", "{:.1f}"),
+        show("hold WC", "{:.1f}"), show("hold BC", "{:.1f}"),
+        show("drc"), show("antenna"), show("unrouted"), show("equivalence"),
+        show("seconds", "{:,}"), "pass" if passed else "FAIL",
     ]
 
 
 def table(build, tops):
     rows, errors = [], []
     for top in tops:
-        try:
-            rows.append(unit_row(build, top))
-        except ReportError as error:
-            errors.append(f"error: {top}: {error}")
-            rows.append([f"`{top}`"] + ["missing"] * (len(TABLE_HEAD) - 1))
+        rows.append(unit_row(build, top, errors))
     print("| " + " | ".join(TABLE_HEAD) + " |")
     print("|" + "|".join(" --- " for _ in TABLE_HEAD) + "|")
     for row in rows:
@@ -161,7 +188,7 @@ def table(build, tops):
     failing = [top for top, row in zip(tops, rows) if row[-1] != "pass"]
     if failing:
         print(f"error: {len(failing)} of {len(rows)} units do not pass: {', '.join(failing)}")
-    return 1 if failing else 0
+    return 1 if failing or errors else 0
 
 
 def main():
