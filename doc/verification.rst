@@ -350,10 +350,11 @@ Sign-off runs
 The sign-off flow runs outside CI. Each step is a make target that fails when
 its tool is missing, when the check fails, and when the tool gives no answer
 within its budget. The settings of each tool are described in
-``tools/README.rst``. The figures below come from the RTL of the commit
-"Specify how a Query write reads and sends its data segment", on a shared
-8-core machine whose load average stayed between 20 and 66, so wall times are
-long and vary from run to run.
+``tools/README.rst``. The equivalence and gate-level figures below come from
+the RTL of the commit "Specify how a Query write reads and sends its data
+segment", on a shared 8-core machine whose load average stayed between 20 and
+66, so wall times are long and vary from run to run. The layout figures come
+from later RTL, named in their section.
 
 Equivalence
 ~~~~~~~~~~~
@@ -423,55 +424,107 @@ Layout by unit
 ~~~~~~~~~~~~~~
 
 The whole design is far over 40,000 cells, and at the small configuration it
-still has 117,059, so we lay out the units one by one. ``make signoff-units``
-takes each unit through synthesis, layout and the equivalence check of the
-routed netlist, all from ``syn/config.mk`` and ``syn/constraints.sdc``. A unit
-passes when the router leaves every net routed with no DRC or antenna
-violation, setup and hold slack are non-negative at the slow (WC) and fast (BC)
-corners, and the routed netlist is proved equal to the unit's RTL. Every port
-has its own minimum and maximum delay from the constraints. Each run used 2
-threads, with two units running at a time.
+still has 117,059, so we lay out the units one by one. ``make pnr`` takes each
+of the nine units through its own synthesis, layout and the equivalence check
+of its routed netlist, all from ``syn/config.mk`` and ``syn/constraints.sdc``,
+and prints the table below from the reports of each unit. Every unit runs even
+if an earlier one fails. ``make pnr-unit UNIT=rx`` does the same for one unit.
+A unit passes when the router leaves every net routed with no DRC or antenna
+violation, setup and hold slack are non-negative at the slow (WC) and fast
+(BC) corners, and the routed netlist is proved equal to the unit's RTL. Every
+port has its own minimum and maximum delay from the constraints.
 
-Two settings were added to ``syn/config.mk`` during these runs:
+These settings were added to ``syn/config.mk`` for the unit layouts:
 
 - A unit laid out alone brings all of its internal ports to the die edge.
   ``mo_sqf`` has 4,562 of them, more than pins on every second track can take
-  at 40% utilization, so pins now take every track.
-- The first layout of ``mo_rx`` left 338 DRC violations, nearly all on M4 at
-  the pin column of one of its two ``fakeregfile_128x64`` macros, where an M5
-  track crossed the column. The column of the other macro lay between tracks
-  and routed cleanly. ``syn/macro_snap.tcl`` now runs after macro placement and
-  moves each macro by less than one M5 pitch, so that its pin column lies half
-  way between two tracks. Centring the columns on tracks instead doubled the
-  violations (658).
+  at 40% utilization, so pins take every track.
+- The register file macros (``fakeregfile_128x64``) bring every signal pin out
+  in one M4 column on a vertical edge, beside the macro's own M4 straps. Where
+  an M5 track crossed that column, the first layout of ``mo_rx`` left 338 DRC
+  violations. ``syn/macro_snap.tcl`` runs after macro placement and moves each
+  macro by less than one M5 pitch, so that its pin column lies half way between
+  two tracks. Centring the columns on tracks instead doubled the violations
+  (658).
+- ``mo_rx`` and ``mo_cpl`` get a horizontal macro halo of 8 um in a block of
+  their own (``MACRO_PLACE_HALO = 8 2``), against 2 um for the other units.
+  The placer keeps that distance on the pin side only. The reason is below.
+- The flow's metrics keep only the worse of the two corners, so the hook
+  ``syn/corner_slack.tcl`` writes the setup and hold slack of each corner after
+  the final report. It changes nothing in the layout, and every unit below was
+  laid out with it.
 
-Worst slack is the worse of the two corners. Cells placed counts every
-standard cell of the final layout, taps and buffers included. Every net was
-routed in every run.
+The table is the output of one ``make pnr JOBS=2 EQUIV_THREADS=2`` run on the
+RTL of the commit "Update the write latency and fill figures from the final
+run". The units ran one after the other with 2 threads each, on the shared
+8-core machine at a load average of 8 to 15. Cells are those of the unit's
+synthesis. Cells placed counts every standard cell of the final layout, taps,
+tie cells and buffers included, and fillers left out. Layout is the wall time
+of the flow alone.
 
-=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
-Unit        Cells  Cells placed Macros Setup WNS (ps) Hold WNS (ps) DRC   Nets routed Layout (s) Routed netlist
-=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
-``mo_tx``   3,402  4,661        0      442.5          14.6          0     4,966       176        equivalent
-``mo_tag``  10,524 15,495       3      465.4          19.1          0     14,915      172        equivalent
-``mo_rx``   17,866 22,438       2      394.9          14.6          **3** 22,706      2,641      equivalent
-``mo_rtt``  24,480 32,848       1      139.5          11.7          0     31,757      433        equivalent
-``mo_sqf``  25,999 33,434       0      355.1          19.0          0     35,740      886        equivalent
-``mo_regs`` 40,724 60,423       0      347.4          19.6          0     59,839      1,582      equivalent
-=========== ====== ============ ====== ============== ============= ===== =========== ========== ==============
+=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
+Unit        Cells   Cells placed Macros  Setup WC (ps) Setup BC (ps) Hold WC (ps) Hold BC (ps) DRC Antenna Unrouted nets Routed netlist Layout (s) Result
+=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
+``mo_regs`` 40,115  59,126       0       415.6         521.7         51.4         14.9         0   0       0             equivalent     422        pass
+``mo_cpl``  30,925  42,119       4       337.2         494.8         60.4         15.9         0   0       0             equivalent     273        pass
+``mo_sqf``  25,895  33,619       0       439.8         847.1         45.0         18.3         0   0       0             equivalent     194        pass
+``mo_tag``  10,496  15,488       3       405.7         550.8         22.1         7.9          0   0       0             equivalent     104        pass
+``mo_tx``   4,478   6,179        0       353.9         489.9         8.4          20.6         0   0       0             equivalent     91         pass
+``mo_rx``   17,821  22,514       2       427.3         878.6         44.6         14.7         0   0       0             equivalent     178        pass
+``mo_dma``  59,034  missing      missing missing       missing       missing      missing      14  0       0             equivalent     962        FAIL
+``mo_rtt``  25,038  32,057       1       248.1         517.7         42.2         14.2         0   0       0             equivalent     152        pass
+``mo_tm``   114,123 142,714      0       35.6          528.6         40.6         11.5         0   0       0             equivalent     572        pass
+=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
 
-Five units pass. ``mo_rx`` meets timing and its routed netlist is equivalent,
-but the router left 3 violations on M4 (2 metal spacing, 1 end of line) after
-20 rounds, beside the pin columns of its two macros, so its layout fails. Its
-run took 44 minutes because the machine was loaded, against 8 for ``mo_rtt``.
+Eight of the nine units pass, ``mo_rx`` and ``mo_cpl`` among them. The whole
+run took 3,491 s. ``mo_tm`` passes with 35.6 ps of setup slack at WC, the least
+of any unit.
+
+``mo_dma`` fails. The run had no settings of its own for it, and the router
+left 14 violations after 6 rounds (6 metal spacing, 4 end of line, 2 shorts and
+1 end-of-line keep-out on M4, and 1 cut spacing on V4), all at the pin columns
+of two of its 56 ``fakeregfile_128x64`` macros. Extraction refuses the shorts,
+so the flow stops before its final timing report and the row has no slack and
+no count of placed cells. Its routed netlist is still proved equivalent.
+
+Pin channels of the register files
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With the 2 um halo, the placer put the pin column of a register file 2.5 to 2.7
+um from the next macro. The rows stop 2 um from each macro, so this channel
+holds no cells, and every pin of the column must leave through it. The 3
+violations that ``mo_rx`` kept in the earlier run (2 metal spacing and 1 end of
+line, on M4) lay in such a channel, where a wire into a pin came within spacing
+of the macro's VSS strap and its M4 obstruction. We synthesized the RTL of that
+run again and laid out its netlist with the 2 um and with the 8 um halo, using
+the flow of ``make layout`` on a copy of ``syn/config.mk``. The current
+netlists of ``mo_rx`` and ``mo_cpl`` were laid out both ways too. These runs
+used 1 or 2 threads at the same load.
+
+========================================= ====== ============================ ===================== ==========
+Netlist                                   Halo   Pin channel                  DRC (iterations)      Layout (s)
+========================================= ====== ============================ ===================== ==========
+``mo_rx``, earlier RTL (17,866 cells)     2 um   2.5 um, one column           3 (21)                768
+``mo_rx``, earlier RTL                    8 um   21.4 um, two columns facing  0 (5)                 153
+``mo_rx``, current RTL (17,821 cells)     2 um   2.7 um, one column           0 (7)                 174
+``mo_rx``, current RTL                    8 um   16.8 um, two columns facing  0 (6)                 147
+``mo_cpl``, current RTL (30,925 cells)    2 um   2.7 and 4.9 um               0 (6)                 249
+``mo_cpl``, current RTL                   8 um   16.0 um, two columns facing  0 (5)                 272
+========================================= ====== ============================ ===================== ==========
+
+The earlier netlist reproduces the failure exactly, with the same 3
+violations and the same 22,438 cells placed, and the 8 um halo clears it. The
+current netlists route clean either way, so for them the wider halo is margin
+rather than a fix. The last iteration that the router reported for ``mo_cpl``
+had 279 violations with 2 um and 1 with 8 um, before its final repair cleared
+both. We keep the wider halo for both units because they carry the same
+macros.
 
 Not run
 ~~~~~~~
 
-- ``mo_cpl`` (31,140 cells, four ``fakeregfile_128x64``) was stopped in
-  placement when time ran out. It has the same macros as ``mo_rx``.
-- ``mo_dma`` (55,944 cells) and ``mo_tm`` (112,880 cells) were not laid out.
-  Both have been proved equivalent as synthesized netlists.
+- ``mo_dma`` has not been laid out with settings of its own. The run above used
+  the shared settings only.
 - The whole engine at the small configuration (117,059 cells) was synthesized
   and proved equivalent, but not laid out.
 - The whole-design netlist of ``make synth`` has not been proved equivalent.
