@@ -27,6 +27,7 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corner_slack.tcl
 
 # FLOORPLAN AND PLACEMENT
 # A unit laid out alone carries its wide internal ports to the die edge, which
@@ -47,4 +48,14 @@ export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
 # Hold repair ends 10 ps above zero, because routed wires to the macro data
 # pins took up to 3.4 ps of the hold slack that repair had left.
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# MO_RX AND MO_CPL MACROS
+# The fakeregfile_128x64 macros bring every signal pin out in one M4 column on
+# a vertical edge, beside the macro's own M4 straps. With a 2 um halo the placer
+# left that column 2.5 to 2.7 um from the next macro, and in that channel the
+# router left M4 spacing faults against the straps. The horizontal halo is
+# therefore 8 um for these two units.
+ifneq ($(filter mo_rx mo_cpl,$(DESIGN_NAME)),)
+export MACRO_PLACE_HALO = 8 2
 endif
