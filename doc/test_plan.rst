@@ -300,3 +300,72 @@ the doorbell write to the first beat of the request on the transmit stream.
      - random reads and writes on three queues with random aborts, Query
        Task and resets, backpressure on every port
      - every entry and the memory image
+
+Stress
+------
+
+``tm_stress`` runs the engine at 32 queues with a tag limit of 256 and keeps
+at least 200 tags live, while aborts, Query Tasks and resets land on tags in
+every phase. Each of the 32 SQs (16 entries, weight 1 to 4, eight CQs, half
+of them coalescing by interrupt) posts 20 commands, 640 in all:
+
+- READ(10) and WRITE(10) of 1 to 24 blocks of 512 bytes on 16 LUNs, reads
+  35% to 55% of them by seed, and TEST UNIT READY for the rest;
+- a few answered with CHECK CONDITION after part of their data, or BUSY;
+- one scatter list in 16 read with 2,500 cycles of latency, which keeps its
+  tag allocated with the Command unsent.
+
+The device answers each command 2,000 to 12,000 cycles after it arrives and
+picks the next tag to serve at random, so Data In (1 to 2 KiB) and RTTs (512
+bytes to 2 KiB) of many tags interleave. DOUT_SEG is 512 and GRANT_LIMIT 4.
+Every port sees backpressure: 80% ready on the transmit stream and the AXI
+request channels, 15% gaps on the receive stream and the AXI responses, 150
+cycles of memory latency with up to 120 of jitter, and out-of-order,
+interleaved read data.
+
+Once the device has held 200 tags, a free slot of 0 to 6 is rung every 100
+to 700 cycles: Abort Task (50%), Query Task (36%), Logical Unit Reset (7%)
+and Clear Task Set (7%), answered FUNCTION COMPLETE or FUNCTION SUCCEEDED.
+Abort Task and Query Task choose their target by phase, and the least hit
+phase is chosen more often:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Target at the doorbell
+   * - unsent
+     - posted, its Command not at the device (a slow list is preferred)
+   * - waiting
+     - sent, no data moving, or all data moved and no answer yet
+   * - mid-data
+     - part of its Data In sent or Data Out received
+   * - grants held
+     - a write with grants not fully received
+   * - response in flight
+     - its Response queued in the device model or on the link
+   * - answered
+     - Response delivered, completion entry not yet seen
+
+The outcome of a request depends on where the walk meets the target, so the
+reference model accepts each outcome that the specification allows and
+checks its consequences:
+
+- A targeted request ends with 0x84 and sends nothing only if the target's
+  answer had reached the engine, or its Command reached the device after the
+  doorbell (no tag when the walk passed).
+- Such a request still takes the slot's next sequence number, because every
+  request of a slot does (Task management and recovery, Timeouts and
+  sequence numbers).
+- An Abort Task that reaches the device before its target's Command means the
+  Command was dropped. The command completes with 0x81 and must never reach
+  the device.
+- ERR_LOG holds only 0x18 and, for an RTT behind a dropped one, 0x11, because
+  the offset check comes before the aborting check.
+
+At the end the test prints the commands, the peak of live tags, the peak of
+grants on one tag and across tags, the requests by function and response,
+and the tags hit by each function in each phase. It fails if the peak is
+below 200 tags, no tag held 4 grants, fewer than 32 grants were open across
+tags, a function never hit a tag, or no request hit a tag unsent, mid-data,
+with grants held or with its Response in flight.

@@ -28,6 +28,9 @@ class tb_cmd;
   int unsigned times_sent;
   tb_upiu answer;
   bit [7:0] read_data[$];                    // Data In payload in offset order
+  realtime sent_at;                          // last beat of the Command taken by the device
+  bit answer_delivered;                      // its answer has left the link model
+  bit dropped;                               // aborted before it was sent, so it must never arrive
   int unsigned data_out_bytes;
   tb_upiu data_out_log[$];
   int unsigned expected_transfer;

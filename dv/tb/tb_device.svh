@@ -16,6 +16,7 @@ class tb_device;
   tm_policy_e tm_plans[$];                   // one per request, oldest first
   int unsigned tm_delay = 10;                // cycles before an automatic answer
   bit held_luns[int];                        // tasks of these LUNs send nothing
+  tb_cmd tm_named[8];                        // command named by a slot's Abort Task or Query Task, when the test tracks it
 
   tb_upiu out_q[$];
   tb_dev_task live[int];
@@ -42,6 +43,9 @@ class tb_device;
   int unsigned rtt_packets;
   int unsigned data_out_after_answer;
   int unsigned tasks_aborted;
+  int unsigned commands_dropped;
+  int unsigned most_grants_tag;              // open grants of one tag
+  int unsigned most_grants;                  // open grants across live tags
 
   function new(tb_rng rng);
     this.rng = rng;
@@ -134,6 +138,8 @@ class tb_device;
     commands_seen++;
     tb_log::check(cmd.times_sent == 1, $sformatf("device: %s sent %0d times", cmd.describe(), cmd.times_sent));
     tb_log::check(!cmd.not_sent, $sformatf("device: %s should have failed the descriptor checks", cmd.describe()));
+    tb_log::check(!cmd.dropped, $sformatf("device: %s arrived after an Abort Task that found it unsent", cmd.describe()));
+    cmd.sent_at = $realtime;
 
     // Header fields
     expected_flags = cmd.desc.direction == DirRead ? 8'h01 : cmd.desc.direction == DirWrite ? 8'h02 : 8'h00;
@@ -275,8 +281,13 @@ class tb_device;
     request.arrival = now;
     if (tm_plans.size() > 0) request.policy = tm_plans.pop_front();
     else request.policy = tm_policy[request.slot];
-    if (targeted && live.exists(int'(request.target_tag))) request.target = live[int'(request.target_tag)].cmd;
+    if (targeted && tm_named[request.slot] != null) request.target = tm_named[request.slot];
+    else if (targeted && live.exists(int'(request.target_tag))) request.target = live[int'(request.target_tag)].cmd;
     else if (targeted && answered.exists(int'(request.target_tag))) request.target = answered[int'(request.target_tag)].cmd;
+    if (targeted && tm_named[request.slot] != null && find(request.target) != null)
+      tb_log::check(find(request.target).tag == request.target_tag,
+                    $sformatf("device: %s names tag %0d, its target %s holds tag %0d", request.describe(), request.target_tag,
+                              request.target.describe(), find(request.target).tag));
 
     tb_log::check(upiu.bytes.size() == HeaderBytes && upiu.segment_length() == 0,
                   $sformatf("device: Task Management Request of %0d bytes: %s", upiu.bytes.size(), upiu.describe()));
@@ -312,12 +323,28 @@ class tb_device;
     foreach (tm_requests[i])
       if (tm_requests[i].slot == request.slot && !tm_requests[i].delivered) held[tm_requests[i].seq] = 1'b1;
     tb_log::check(!held[request.seq], $sformatf("device: %s reuses the sequence number of an unanswered request", request.describe()));
-    if (tm_last_seq[request.slot] >= 0) begin
-      expected = (tm_last_seq[request.slot] + 1) % 32;
-      for (int i = 0; i < 32 && held[expected]; i++) expected = (expected + 1) % 32;
+    expected = next_sequence(request.slot);
+    if (expected >= 0)
       tb_log::check(request.seq == expected, $sformatf("device: %s, expected sequence number %0d", request.describe(), expected));
-    end
     tm_last_seq[request.slot] = request.seq;
+  endfunction
+
+  // Negative while the slot has sent nothing since reset
+  local function int next_sequence(int slot);
+    bit held[32];
+    int expected;
+    if (tm_last_seq[slot] < 0) return -1;
+    foreach (tm_requests[i])
+      if (tm_requests[i].slot == slot && !tm_requests[i].delivered) held[tm_requests[i].seq] = 1'b1;
+    expected = (tm_last_seq[slot] + 1) % 32;
+    for (int i = 0; i < 32 && held[expected]; i++) expected = (expected + 1) % 32;
+    return expected;
+  endfunction
+
+  // A request that ended in the engine without reaching the link still took
+  // the slot's next sequence number.
+  function void local_request(int slot);
+    tm_last_seq[slot] = next_sequence(slot);
   endfunction
 
   // Settles the answer of a request. A successful abort or reset stops the
@@ -358,12 +385,25 @@ class tb_device;
 
   local function void apply_tm(tb_dev_tm request);
     int victims[$];
+    bit named = request.function_code == TmFunctionAbortTask && request.target != null && tm_named[request.slot] == request.target;
+
+    // A named target that never arrived was dropped by the engine, which
+    // sends no command after the request that found it aborting.
+    if (named && request.target.times_sent == 0) begin
+      request.target.dropped = 1'b1;
+      commands_dropped++;
+      if (model != null) model.expect_engine_answer(request.target, ResponseAborted);
+      tb_log::note($sformatf("device: %s found its target unsent, %s", request.describe(), request.target.describe()));
+    end
+
     foreach (live[tag]) begin
       tb_dev_task task_state = live[tag];
       bit scsi = task_state.cmd.desc.kind == KindScsi;
       if (task_state.answer_queued) continue;
       case (request.function_code)
-        TmFunctionAbortTask: if (tag == int'(request.target_tag) && task_state.lun == request.lun) victims.push_back(tag);
+        TmFunctionAbortTask:
+          if (named ? task_state.cmd == request.target : tag == int'(request.target_tag) && task_state.lun == request.lun)
+            victims.push_back(tag);
         // Queries and NOP OUTs stay, as no reset but Target Reset scopes them.
         TmFunctionClearTaskSet, TmFunctionLuReset: if (scsi && task_state.lun == request.lun) victims.push_back(tag);
         TmFunctionTargetReset: victims.push_back(tag);
@@ -612,7 +652,15 @@ class tb_device;
     task_state.granted += length;
     task_state.grant_end.push_back(task_state.granted);
     rtt_packets++;
+    count_grants(task_state);
     return upiu;
+  endfunction
+
+  local function void count_grants(tb_dev_task task_state);
+    int unsigned total = 0;
+    if (task_state.grant_end.size() > most_grants_tag) most_grants_tag = task_state.grant_end.size();
+    foreach (live[tag]) total += live[tag].grant_end.size();
+    if (total > most_grants) most_grants = total;
   endfunction
 
   function tb_upiu make_answer(tb_dev_task task_state);
@@ -646,6 +694,7 @@ class tb_device;
     end
     if ((upiu.kind() == TypeResponse || upiu.kind() == TypeReject || upiu.kind() == TypeNopIn || upiu.kind() == TypeQueryResponse)
         && live.exists(tag) && (live[tag].answer == upiu || live[tag].cmd.answer == upiu)) begin
+      live[tag].cmd.answer_delivered = 1'b1;
       answered[tag] = live[tag];
       live.delete(tag);
     end

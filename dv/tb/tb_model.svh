@@ -13,6 +13,9 @@ class tb_tm_expect;
   int response = -1;                         // negative: the device's answer decides
   bit seen;
   tb_dev_tm request;
+  tb_cmd target;                             // set when the request may also end as not found
+  realtime rung_at;
+  int result = -1;                           // response byte the entry was checked against
 
   function string describe();
     return $sformatf("TM entry slot %0d function 0x%02x SQ %0d id 0x%04x", slot, function_code, sq, command_id);
@@ -254,17 +257,33 @@ class tb_model;
         tb_dev_tm request = g_device.tm_requests[i];
         if (request.consumed || request.slot != slot || request.function_code != function_code) continue;
         if (targeted(function_code) && request.target != null && request.target.desc.command_id != entry.command_id) continue;
+        if (item.target != null && request.target != item.target) continue;
         item.request = request;
         request.consumed = 1'b1;
         break;
       end
-      if (item.request == null) begin
+      if (item.request == null && item.target != null) begin
+        expected = ResponseNotFound;
+        g_device.local_request(slot);
+        tb_log::check(not_found_allowed(item), $sformatf("model: %s sent nothing, but its target was sent before the doorbell and not answered: %s",
+                                                         where, item.target.describe()));
+      end else if (item.request == null) begin
         tb_log::error($sformatf("model: %s for a request that never reached the device", where));
         return;
+      end else begin
+        expected = device_result(item.request);
       end
-      expected = device_result(item.request);
     end
+    item.result = int'(expected);
     tb_log::check(entry.response == expected, $sformatf("model: %s response 0x%02x, expected 0x%02x", where, entry.response, expected));
+  endfunction
+
+  // A targeted request ends as not found only if its target was answered
+  // first, or had no tag when the walk passed, so its Command left after
+  // the doorbell.
+  function bit not_found_allowed(tb_tm_expect item);
+    tb_cmd target = item.target;
+    return target.answer_delivered || engine_answered(target) || target.times_sent == 0 || target.sent_at > item.rung_at;
   endfunction
 
   function int unsigned tm_open();

@@ -63,6 +63,7 @@ class tb_tm_tests extends tb_tests;
       "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
+      "tm_stress": tm_stress();
       default: super.run(name);
     endcase
   endtask
@@ -1202,4 +1203,5 @@ class tb_tm_tests extends tb_tests;
 
   `include "tb_query_tests.svh"
   `include "tb_tm_race_tests.svh"
+  `include "tb_stress_tests.svh"
 endclass
