@@ -21,6 +21,7 @@
   int unsigned stress_outcomes[string];
   bit stress_busy[EscalationSlot];
   tb_cmd stress_slow[$];                     // commands whose scatter list reads are slow
+  tb_cmd stress_aborted[$];                  // targets of Abort Tasks that reached the device
   bit stress_running;
 
   static function int stress_index(bit [7:0] function_code);
@@ -81,6 +82,7 @@
     if (cmd.desc.scatter_count > 0 && rng.chance(6)) begin
       g_cfg.add_slow(cmd.desc.scatter_address, 64'(cmd.desc.scatter_count) * 64'(ScatterEntryBytes));
       stress_slow.push_back(cmd);
+      tb_log::note($sformatf("host: slow scatter list for %s", cmd.describe()));
     end
     host.submit(cmd, rng.chance(70));
   endtask
@@ -156,6 +158,7 @@
     if (item.seen) begin
       wait_slot_idle(slot);
       expect_slot(slot, 8'(item.result), "a stress request");
+      if (function_code == TmFunctionAbortTask && item.request != null) stress_aborted.push_back(target);
       outcome = $sformatf("%s response 0x%02x", stress_function_name(index), 8'(item.result));
       if (!stress_outcomes.exists(outcome)) stress_outcomes[outcome] = 0;
       stress_outcomes[outcome]++;
@@ -195,6 +198,23 @@
     end
   endtask
 
+  // GRANT SQUEEZE
+  // The transmit stream is nearly stopped for a while and Data In is cut
+  // short, so RTTs outrun Data Out and the engine's grant table fills.
+  task stress_squeeze();
+    int unsigned segment = device.din_segment;
+    while (device.most_live < StressMinLive && submitters > 0) @(negedge vif.clk);
+    while (stress_running) begin
+      repeat (rng.range(3000, 8000)) @(negedge vif.clk);
+      if (!stress_running) break;
+      g_cfg.tx_ready_percent = 5;
+      device.din_segment = 256;
+      repeat (rng.range(3000, 6000)) @(negedge vif.clk);
+      g_cfg.tx_ready_percent = 80;
+      device.din_segment = segment;
+    end
+  endtask
+
   // TEST
   task tm_stress();
     int unsigned per_queue = 20;
@@ -212,9 +232,9 @@
     // grants of 512 bytes to 2 KiB and 512-byte Data Out segments.
     device.block_bytes = 512;
     device.din_segment = 8 * rng.range(128, 256);
-    device.grant_sizes = '{1024, 512, 2048, 1536};
-    device.first_delay_min = 2000;
-    device.first_delay_max = 12000;
+    device.grant_sizes = '{1024, 512, 2048, 512};
+    device.first_delay_min = 4000;
+    device.first_delay_max = 14000;
     device.packet_gap_max = 30;
     device.tm_delay = 40;
 
@@ -246,6 +266,7 @@
     stress_running = 1'b1;
     fork
       stress_requests();
+      stress_squeeze();
     join_none
     while (submitters > 0 || model.live.num() > 24) @(negedge vif.clk);
     stress_running = 1'b0;
@@ -264,10 +285,14 @@
 
   task stress_report();
     int unsigned requests = 0;
+    int unsigned won = 0;
     tb_log::info($sformatf("tm_stress: commands %0d, peak live tags %0d, Data In %0d, RTT %0d, Data Out %0d, dropped unsent %0d, aborted at the device %0d",
                            host.submitted, device.most_live, device.data_in_packets, device.rtt_packets, device.data_out_packets,
                            device.commands_dropped, device.tasks_aborted));
     tb_log::info($sformatf("tm_stress: grants peak %0d on one tag, %0d across tags", device.most_grants_tag, device.most_grants));
+    foreach (stress_aborted[i]) if (model.engine_answered(stress_aborted[i])) won++;
+    tb_log::info($sformatf("tm_stress: Abort Task targets that reached the device: %0d ended with 0x81, %0d with their own answer",
+                           won, stress_aborted.size() - won));
     foreach (stress_outcomes[outcome]) begin
       tb_log::info($sformatf("tm_stress: %s: %0d", outcome, stress_outcomes[outcome]));
       requests += stress_outcomes[outcome];
@@ -295,4 +320,49 @@
                     $sformatf("no request hit a tag %s", stress_phase_name(phase)));
     end
     tb_log::check(requests > 0, "no task management request ran");
+  endtask
+
+  // ABORT OF A COMMAND WAITING FOR A SLOW LIST
+  // Each round aborts a read or a write whose scatter list read takes 2,500
+  // cycles. The device answers the request after a delay from the sweep, so
+  // the answer lands before and after the list comes back.
+  task tm_abort_slow_list();
+    int unsigned delays[$] = '{10, 400, 1200, 1800, 2200, 2600, 3200};
+    tm_setup(256, 64, 2);
+    g_cfg.set_backpressure(80, 15);
+    g_cfg.latency_jitter = 120;
+    g_cfg.slow_latency = 2500;
+    device.tm_policy[0] = TmAnswerComplete;
+    for (int r = 0; r < 2 * delays.size(); r++) begin
+      tb_cmd target = r % 2 == 0 ? host.write10(0, 8'h01, take_lba(4), 4, 48) : host.read10(0, 8'h01, take_lba(4), 4, 48);
+      tb_cmd other = r % 2 == 0 ? host.read10(1, 8'h02, take_lba(2), 2, 48) : host.write10(1, 8'h02, take_lba(2), 2, 48);
+      int unsigned polls = 0;
+      tb_tm_expect item;
+      g_cfg.add_slow(target.desc.scatter_address, 64'(target.desc.scatter_count) * 64'(ScatterEntryBytes));
+      device.tm_delay = delays[r / 2];
+      device.tm_named[0] = target;
+      host.submit(target);
+      while (host.sq_freed[0] != host.sq_posted[0] && polls < 200) begin
+        host.read_sq_head(0);
+        polls++;
+      end
+      repeat (100) @(negedge vif.clk);
+      item = model.expect_tm_for(0, TmFunctionAbortTask, target);
+      item.target = target;
+      host.ring_slot_for(0, TmFunctionAbortTask, target);
+      item.rung_at = host.slot_rung_at[0];
+      wait_slot_idle(0);
+      wait_tm_entries();
+      tb_log::check(item.result == int'(TmServiceComplete),
+                    $sformatf("round %0d: Abort Task of a write waiting for its list ended with 0x%02x", r, 8'(item.result)));
+      device.tm_named[0] = null;
+
+      // The tag is taken again while the old list read may still be out.
+      host.submit(other);
+      wait_completed(target, 20000);
+      wait_completed(other, 40000);
+      tb_log::check(target.times_sent == 0 && model.engine_answered(target), $sformatf("round %0d: the aborted write was sent", r));
+    end
+    finish_tm();
+    expect_log_empty("aborts of writes waiting for their lists");
   endtask

@@ -64,6 +64,7 @@ class tb_tm_tests extends tb_tests;
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
       "tm_stress": tm_stress();
+      "tm_abort_slow_list": tm_abort_slow_list();
       default: super.run(name);
     endcase
   endtask
