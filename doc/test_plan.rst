@@ -315,17 +315,20 @@ of them coalescing by interrupt) posts 20 commands, 640 in all:
 - one scatter list in 16 read with 2,500 cycles of latency, which keeps its
   tag allocated with the Command unsent.
 
-The device answers each command 2,000 to 12,000 cycles after it arrives and
+The device answers each command 4,000 to 14,000 cycles after it arrives and
 picks the next tag to serve at random, so Data In (1 to 2 KiB) and RTTs (512
 bytes to 2 KiB) of many tags interleave. DOUT_SEG is 512 and GRANT_LIMIT 4.
 Every port sees backpressure: 80% ready on the transmit stream and the AXI
 request channels, 15% gaps on the receive stream and the AXI responses, 150
 cycles of memory latency with up to 120 of jitter, and out-of-order,
-interleaved read data.
+interleaved read data. Once the device has held 200 tags, transmit ready
+drops to 5% for 3,000 to 6,000 cycles every 3,000 to 8,000 cycles, with Data
+In cut to 256 bytes meanwhile, so RTTs outrun Data Out and the engine's
+table of 32 grants fills.
 
-Once the device has held 200 tags, a free slot of 0 to 6 is rung every 100
-to 700 cycles: Abort Task (50%), Query Task (36%), Logical Unit Reset (7%)
-and Clear Task Set (7%), answered FUNCTION COMPLETE or FUNCTION SUCCEEDED.
+From the same point a free slot of 0 to 6 is rung every 100 to 700
+cycles: Abort Task (50%), Query Task (36%), Logical Unit Reset (7%) and Clear
+Task Set (7%), answered FUNCTION COMPLETE or FUNCTION SUCCEEDED.
 Abort Task and Query Task choose their target by phase, and the least hit
 phase is chosen more often:
 
@@ -369,3 +372,110 @@ and the tags hit by each function in each phase. It fails if the peak is
 below 200 tags, no tag held 4 grants, fewer than 32 grants were open across
 tags, a function never hit a tag, or no request hit a tag unsent, mid-data,
 with grants held or with its Response in flight.
+
+``tm_stress`` seeds 1 and 2 are in ``dv/tests/testlist`` and seeds 3 to 8 in
+``dv/tests/testlist_long``. We ran all eight in Verilator, seeds 1 to 8 in
+the simulator, and ``tm_abort_slow_list`` in both. Every run posted 640
+commands. Requests are counted by function over all Abort Task, Query Task,
+Logical Unit Reset and Clear Task Set requests of the run, and a result of
+0x84 means the request found nothing and sent nothing.
+
+.. list-table:: Verilator runs
+   :header-rows: 1
+
+   * - Seed
+     - Peak live tags
+     - Grants peak (one tag, all tags)
+     - Requests (AT, QT, LUR, CTS)
+     - AT and QT ending with 0x84
+     - Result
+     - Run time
+   * - 1
+     - 222
+     - 4, 50
+     - 103, 85, 16, 23
+     - 28, 29
+     - fails, ``busy_after_answer_a`` at cycle 82,950
+     - 56 s
+   * - 2
+     - 205
+     - 4, 52
+     - 93, 78, 25, 19
+     - 25, 28
+     - passes
+     - 57 s
+   * - 3
+     - 208
+     - 4, 51
+     - 114, 95, 20, 16
+     - 40, 29
+     - passes
+     - 61 s
+   * - 4
+     - 228
+     - 4, 49
+     - 89, 55, 13, 24
+     - 28, 13
+     - fails, ``busy_after_answer_a`` at cycles 41,823 and 83,737
+     - 47 s
+   * - 5
+     - 241
+     - 4, 49
+     - 85, 70, 17, 17
+     - 26, 18
+     - passes
+     - 66 s
+   * - 6
+     - 255
+     - 4, 51
+     - 102, 86, 15, 13
+     - 33, 30
+     - fails, ``busy_after_answer_a`` at cycle 117,370
+     - 64 s
+   * - 7
+     - 208
+     - 4, 49
+     - 119, 63, 18, 16
+     - 37, 21
+     - passes
+     - 74 s
+   * - 8
+     - 214
+     - 4, 46
+     - 104, 70, 18, 13
+     - 31, 24
+     - passes
+     - 73 s
+
+Figures of the failing seeds come from runs with
+``+verilator+error+limit+1000``, which let the assertion through. Those runs
+end with every entry, memory image, ERR_LOG and device check passing. In the
+simulator seeds 2, 3, 5, 7 and 8 pass with the same traffic, seed 1 fails the
+same assertion, and seeds 4 and 6 take a different path and pass (19 to 62 s
+each at two threads). Every run hit tags unsent, waiting, mid-data, with
+grants held, with the Response in flight and answered.
+
+The failures share one pattern. An Abort Task finds its target unsent, the
+device answers FUNCTION COMPLETE or FUNCTION SUCCEEDED 40 cycles after taking
+the request, and 240 to 4,500 cycles later the DMA busy bit of the tag
+rises:
+
+- seed 1, tag 12: a 4 KiB read whose list read takes 2,500 cycles, Abort
+  Task rung at cycle 82,400 and taken by the device at 82,667, assertion at
+  82,950;
+- seed 4, tag 25: a 2 KiB write whose list read takes 2,500 cycles, taken
+  by the device at 37,266, assertion at 41,823;
+- seed 4, tag 14: an 11 KiB write with a list of normal latency, rung at
+  81,757 while transmit ready was low and taken at 82,630, assertion at
+  83,737;
+- seed 6, tag 212: assertion at 117,370.
+
+A successful Abort Task answers the tag with 0x81 (Task management and
+recovery, Results), and the proof of the retire rule assumes that no busy
+bit rises after the answer.
+
+``tm_abort_slow_list`` tries to reproduce this alone. On two queues with the
+same backpressure it aborts a read or a write whose list read takes 2,500
+cycles, the device answering 10 to 3,200 cycles after the request, and then
+reuses the tag. It passes in both simulators, so the failure needs more
+than the slow list and the early answer.
