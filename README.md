@@ -171,7 +171,7 @@ switched off (`doc/protocol_model.rst`).
   (`tm_lu_reset_write_stream` measures 8,185 cycles at 64 KiB segments).
 - `tm_stress` fails on seeds 1, 4 and 6 (`dv/tests/known_issues`): the
   `busy_after_answer_a` assertion sees a tag's DMA busy bit rise after an
-  Abort Task that found the tag's write Command unsent has answered it. No
+  Abort Task that found the tag's Command unsent has answered it. No
   entry, memory or link check fails in those runs when the assertion is let
   through (`doc/test_plan.rst`, Stress).
 - One cover point is not reached (`dv/coverage/known_misses`): 16 AXI reads
