@@ -178,13 +178,12 @@ module mo_rtt
   len_t     cur_off_next_q;  // cur_off_q plus one segment
   len_t     cur_rem_next_q;  // cur_rem_q less one segment
   logic     cur_more_q;  // more than one segment left
-  logic     cur_stop;
+  logic     cur_stop_q;  // stop of cur_tag_q
   logic     cur_finish;
   logic     cur_free;
   logic     cur_load;
   logic     open_fire;
 
-  assign cur_stop   = stop[cur_tag_q[TagIdxWidth-1:0]];
   assign cur_finish = open_fire && (empty_open || !cur_more_q);
   assign cur_free   = !cur_valid_q || cur_finish;
   assign cur_load   = cur_free && (grant_head_valid || grant_direct);
@@ -195,6 +194,24 @@ module mo_rtt
       cur_valid_q <= 1'b0;
     end else if (cur_free) begin
       cur_valid_q <= grant_head_valid || grant_direct;
+    end
+  end
+
+  // STOP LOOKUP
+  // The stop flag of the current grant is looked up a cycle ahead, from the
+  // next state of the stop vector, for the grant being loaded or the one kept.
+  // The tag-indexed mux then stays off the cursor adders and the grant pop.
+  logic [NumTags-1:0] stop_next;
+
+  assign stop_next = answered_i | aborting_i | failed_q | fail_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_stop_q <= 1'b0;
+    end else if (cur_load) begin
+      cur_stop_q <= stop_next[grant_next.grant.tag[TagIdxWidth-1:0]];
+    end else if (cur_valid_q) begin
+      cur_stop_q <= stop_next[cur_tag_q[TagIdxWidth-1:0]];
     end
   end
 
@@ -263,16 +280,14 @@ module mo_rtt
   assign req_slots = req_big ? ReqSlotWidth'(ReqSlots) : ReqSlotWidth'(req_tail >> SlotShift);
   assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
 
-  // Both space updates are ready before the issue decision, which waits on the
-  // tag stop lookup.
   assign space_kept = space_q + release_slots;
   assign space_taken = space_kept - SpaceWidth'(req_slots);
 
   assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
   assign can_issue = out_free && req_push_ready && (space_q >= SpaceWidth'(req_slots));
-  assign seg_open = at_boundary && !cur_stop && seg_push_ready && can_issue;
+  assign seg_open = at_boundary && !cur_stop_q && seg_push_ready && can_issue;
   assign issue = seg_open || (seg_active_q && can_issue);
-  assign empty_open = at_boundary && cur_stop && seg_push_ready;
+  assign empty_open = at_boundary && cur_stop_q && seg_push_ready;
   assign open_fire = seg_open || empty_open;
 
   always_comb begin
@@ -446,6 +461,8 @@ module mo_rtt
   assert property (qry_grant_valid_i && !qry_grant_ready_o |=> qry_grant_valid_i && $stable(
       qry_grant_i
   ));
+  stop_lookup_a :
+  assert property (cur_valid_q |-> cur_stop_q == stop[cur_tag_q[TagIdxWidth-1:0]]);
   lost_no_pile_a :
   assert property (!(lost_wait_q && open_lost && read_lost));
 `endif
