@@ -358,7 +358,7 @@ module mo_fv_seg_fetch
       end
       if (u_rtt.cur_valid_q && u_rtt.cur_query_q) begin
         cursor_query_one :
-        assert (u_rtt.cur_seg_q == mo_rtt_pkg::QuerySegBytes && !u_rtt.cur_more_q);
+        assert (u_rtt.cur_seg_q == mo_rtt_pkg::QuerySegBytes && !u_rtt.cur_more);
       end
       if (u_rtt.cur_valid_q || grant_head_valid) begin
         max_seg_settled : assert (u_rtt.max_seg_q == seg_size);
@@ -366,9 +366,18 @@ module mo_fv_seg_fetch
       if (u_rtt.cur_valid_q) begin
         cursor_split :
         assert (u_rtt.cur_rem_q != '0 && u_rtt.cur_seg_q >= 17'd64 && u_rtt.cur_seg_q[2:0] == '0
-                && u_rtt.cur_more_q == (u_rtt.cur_rem_q > len_t'(u_rtt.cur_seg_q))
-                && u_rtt.cur_off_next_q == u_rtt.cur_off_q + len_t'(u_rtt.cur_seg_q)
-                && u_rtt.cur_rem_next_q == u_rtt.cur_rem_q - len_t'(u_rtt.cur_seg_q));
+                && u_rtt.cur_more == (u_rtt.cur_rem_q > len_t'(u_rtt.cur_seg_q))
+                && u_rtt.cur_off_next == u_rtt.cur_off_q + len_t'(u_rtt.cur_seg_q)
+                && u_rtt.cur_rem_next == u_rtt.cur_rem_q - len_t'(u_rtt.cur_seg_q)
+                && u_rtt.cur_len_q == (u_rtt.cur_more ? u_rtt.cur_seg_q
+                                                     : u_rtt.cur_rem_q[DoutSegWidth-1:0]));
+      end
+      if (u_rtt.cur_valid_q) begin
+        cursor_stop : assert (u_rtt.cur_stop_q == u_rtt.stop[tag_idx_t'(u_rtt.cur_tag_q)]);
+        cursor_slots : assert (u_rtt.cur_slots_q == u_rtt.first_slots(u_rtt.cur_len_q));
+      end
+      if (u_rtt.seg_active_q) begin
+        segment_slots : assert (u_rtt.seg_slots_q == u_rtt.first_slots(u_rtt.seg_rem_q));
       end
       if (cursor_on_watch) begin
         cursor_inside :

@@ -67,6 +67,14 @@ module mo_rtt
   localparam int unsigned ReqLenWidth = ReqShift + 1;
   localparam int unsigned MinSegBytes = 64;
 
+  // Buffer slots taken by the first request of a remainder
+  function automatic logic [ReqSlotWidth-1:0] first_slots(input seg_len_t length);
+    logic [ReqLenWidth-1:0] tail;
+    tail = {1'b0, length[ReqShift-1:0]} + ReqLenWidth'(SlotBytes - 1);
+    return (|length[DoutSegWidth-1:ReqShift]) ? ReqSlotWidth'(ReqSlots)
+                                              : ReqSlotWidth'(tail >> SlotShift);
+  endfunction
+
   // TAG STOP VECTOR
   logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
@@ -170,24 +178,48 @@ module mo_rtt
 
   // GRANT CURSOR
   // The next offset and remainder are kept one segment ahead, so a segment opens
-  // without a 32-bit add or compare in its path.
-  lun_t     cur_lun_q;
-  seg_len_t cur_seg_q;  // segment size, kept for the whole grant
-  len_t     cur_off_q;
-  len_t     cur_rem_q;
-  len_t     cur_off_next_q;  // cur_off_q plus one segment
-  len_t     cur_rem_next_q;  // cur_rem_q less one segment
-  logic     cur_more_q;  // more than one segment left
-  logic     cur_stop_q;  // stop of cur_tag_q
-  logic     cur_finish;
-  logic     cur_free;
-  logic     cur_load;
-  logic     open_fire;
+  // without a 32-bit add or compare in its path. A load and a segment step each
+  // write their own sum registers, and a registered flag selects between them.
+  // The late open and load decisions then only enable registers and never steer
+  // an adder, which synthesis would otherwise share between the two cases.
+  lun_t                        cur_lun_q;
+  seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
+  seg_len_t                    cur_len_q;  // length of the segment that opens next
+  logic     [ReqSlotWidth-1:0] cur_slots_q;  // slots of its first request
+  len_t                        cur_off_q;
+  len_t                        cur_rem_q;
+  logic                        cur_loaded_q;  // no segment opened since the load
+  len_t                        load_off_next_q;
+  len_t                        load_rem_next_q;
+  logic                        load_more_q;
+  len_t                        step_off_next_q;
+  len_t                        step_rem_next_q;
+  logic                        step_more_q;
+  len_t                        cur_off_next;  // cur_off_q plus one segment
+  len_t                        cur_rem_next;  // cur_rem_q less one segment
+  logic                        cur_more;  // more than one segment left
+  logic                        load_more;
+  logic                        step_more;
+  seg_len_t                    load_len;
+  seg_len_t                    step_len;
+  logic                        cur_stop_q;  // stop of cur_tag_q
+  logic                        cur_finish;
+  logic                        cur_free;
+  logic                        cur_load;
+  logic                        open_fire;
 
-  assign cur_finish = open_fire && (empty_open || !cur_more_q);
-  assign cur_free   = !cur_valid_q || cur_finish;
-  assign cur_load   = cur_free && (grant_head_valid || grant_direct);
-  assign grant_pop  = cur_free;
+  assign cur_off_next = cur_loaded_q ? load_off_next_q : step_off_next_q;
+  assign cur_rem_next = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
+  assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
+  assign load_more    = grant_next.grant.count > len_t'(grant_seg);
+  assign step_more    = cur_rem_next > len_t'(cur_seg_q);
+  assign load_len     = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
+  assign step_len     = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
+
+  assign cur_finish   = open_fire && (empty_open || !cur_more);
+  assign cur_free     = !cur_valid_q || cur_finish;
+  assign cur_load     = cur_free && (grant_head_valid || grant_direct);
+  assign grant_pop    = cur_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,23 +247,42 @@ module mo_rtt
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_loaded_q <= 1'b0;
+    end else if (cur_load) begin
+      cur_loaded_q <= 1'b1;
+    end else if (open_fire) begin
+      cur_loaded_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cur_load) begin
-      cur_tag_q      <= grant_next.grant.tag;
-      cur_lun_q      <= grant_next.grant.lun;
-      cur_query_q    <= grant_next.query;
-      cur_off_q      <= grant_next.grant.offset;
-      cur_rem_q      <= grant_next.grant.count;
-      cur_seg_q      <= grant_seg;
-      cur_off_next_q <= grant_next.grant.offset + len_t'(grant_seg);
-      cur_rem_next_q <= grant_next.grant.count - len_t'(grant_seg);
-      cur_more_q     <= grant_next.grant.count > len_t'(grant_seg);
+      cur_tag_q       <= grant_next.grant.tag;
+      cur_lun_q       <= grant_next.grant.lun;
+      cur_query_q     <= grant_next.query;
+      cur_off_q       <= grant_next.grant.offset;
+      cur_rem_q       <= grant_next.grant.count;
+      cur_seg_q       <= grant_seg;
+      cur_len_q       <= load_len;
+      cur_slots_q     <= first_slots(load_len);
+      load_off_next_q <= grant_next.grant.offset + len_t'(grant_seg);
+      load_rem_next_q <= grant_next.grant.count - len_t'(grant_seg);
+      load_more_q     <= load_more;
     end else if (open_fire) begin
-      cur_off_q      <= cur_off_next_q;
-      cur_rem_q      <= cur_rem_next_q;
-      cur_off_next_q <= cur_off_next_q + len_t'(cur_seg_q);
-      cur_rem_next_q <= cur_rem_next_q - len_t'(cur_seg_q);
-      cur_more_q     <= cur_rem_next_q > len_t'(cur_seg_q);
+      cur_off_q   <= cur_off_next;
+      cur_rem_q   <= cur_rem_next;
+      cur_len_q   <= step_len;
+      cur_slots_q <= first_slots(step_len);
+    end
+
+    // Also written when a load takes over in the same cycle, so the step sums
+    // never depend on the load decision.
+    if (open_fire) begin
+      step_off_next_q <= cur_off_next + len_t'(cur_seg_q);
+      step_rem_next_q <= cur_rem_next - len_t'(cur_seg_q);
+      step_more_q     <= step_more;
     end
   end
 
@@ -240,6 +291,8 @@ module mo_rtt
 
   logic                            seg_active_q;
   seg_len_t                        seg_rem_q;
+  seg_len_t                        seg_rem_next;
+  logic         [ReqSlotWidth-1:0] seg_slots_q;  // slots of the next request
   len_t                            seg_off_q;
   tag_t                            seg_tag_q;
   seg_id_t                         seg_sid_q;
@@ -254,7 +307,6 @@ module mo_rtt
   len_t                            req_off;
   logic                            req_big;
   logic         [ ReqLenWidth-1:0] req_len;
-  logic         [ ReqLenWidth-1:0] req_tail;
   logic         [ReqSlotWidth-1:0] req_slots;
   logic                            req_last;
   logic                            out_free;
@@ -269,16 +321,18 @@ module mo_rtt
   dout_rd_req_t                    dout_rd_q;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
-  assign new_len = cur_more_q ? cur_seg_q : cur_rem_q[DoutSegWidth-1:0];
+  assign new_len = cur_len_q;
 
   // The first request of a segment leaves in the cycle the segment opens.
   assign req_rem = seg_active_q ? seg_rem_q : new_len;
   assign req_off = seg_active_q ? seg_off_q : cur_off_q;
   assign req_big = |req_rem[DoutSegWidth-1:ReqShift];
   assign req_len = req_big ? ReqLenWidth'(ReqBytes) : ReqLenWidth'(req_rem[ReqShift-1:0]);
-  assign req_tail = {1'b0, req_rem[ReqShift-1:0]} + ReqLenWidth'(SlotBytes - 1);
-  assign req_slots = req_big ? ReqSlotWidth'(ReqSlots) : ReqSlotWidth'(req_tail >> SlotShift);
+  // Slot counts are registered with the lengths, so the space check and the
+  // space update start from flip-flops.
+  assign req_slots = seg_active_q ? seg_slots_q : cur_slots_q;
   assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
+  assign seg_rem_next = {req_rem[DoutSegWidth-1:ReqShift] - 1'b1, req_rem[ReqShift-1:0]};
 
   assign space_kept = space_q + release_slots;
   assign space_taken = space_kept - SpaceWidth'(req_slots);
@@ -292,7 +346,7 @@ module mo_rtt
 
   always_comb begin
     seg_push.empty = empty_open;
-    seg_push.grant_last = empty_open || !cur_more_q;
+    seg_push.grant_last = empty_open || !cur_more;
     seg_push.query = cur_query_q;
     seg_push.seg_id = seg_id_q;
     seg_push.tag = cur_tag_q;
@@ -333,7 +387,8 @@ module mo_rtt
   // offset is an increment above bit 9 and the remainder a decrement.
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      seg_rem_q <= {req_rem[DoutSegWidth-1:ReqShift] - 1'b1, req_rem[ReqShift-1:0]};
+      seg_rem_q <= seg_rem_next;
+      seg_slots_q <= first_slots(seg_rem_next);
       seg_off_q <= {req_off[LenWidth-1:ReqShift] + ReqCountWidth'(1), req_off[ReqShift-1:0]};
       dout_rd_q.tag <= req_push.tag;
       dout_rd_q.offset <= req_off;
@@ -448,15 +503,18 @@ module mo_rtt
   issue_room_a :
   assert property (issue |-> req_push_ready && out_free);
   cursor_ahead_a :
-  assert property (cur_valid_q |-> cur_off_next_q == cur_off_q + len_t'(cur_seg_q)
-                   && cur_rem_next_q == cur_rem_q - len_t'(cur_seg_q)
-                   && cur_more_q == (cur_rem_q > len_t'(cur_seg_q)));
+  assert property (cur_valid_q |-> cur_off_next == cur_off_q + len_t'(cur_seg_q)
+                   && cur_rem_next == cur_rem_q - len_t'(cur_seg_q)
+                   && cur_more == (cur_rem_q > len_t'(cur_seg_q))
+                   && cur_len_q == (cur_more ? cur_seg_q : cur_rem_q[DoutSegWidth-1:0]));
+  request_slots_a :
+  assert property (cur_valid_q || seg_active_q |-> req_slots == first_slots(req_rem));
   request_step_a :
   assert property (issue && !req_last |-> req_len == ReqLenWidth'(ReqBytes));
   direct_no_push_a :
   assert property (grant_direct |-> grant_in_ready);
   query_one_segment_a :
-  assert property (cur_valid_q && cur_query_q |-> !cur_more_q);
+  assert property (cur_valid_q && cur_query_q |-> !cur_more);
   query_grant_stable_a :
   assert property (qry_grant_valid_i && !qry_grant_ready_o |=> qry_grant_valid_i && $stable(
       qry_grant_i
