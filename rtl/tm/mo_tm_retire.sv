@@ -49,7 +49,7 @@ module mo_tm_retire
 
   logic   [PaddedTags-1:0] ready_pad;
   logic   [ NumGroups-1:0] cand_valid_q;
-  idx_t   [ NumGroups-1:0] cand_idx_q;
+  idx_t   [ NumGroups-1:0] cand_idx;
   group_t [ NumGroups-1:0] cand_hot_q;
   group_t [ NumGroups-1:0] cand_above_q;
   logic   [ NumGroups-1:0] cand_ok;
@@ -72,16 +72,37 @@ module mo_tm_retire
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
     group_t group_ready;
     group_t masked;
-    group_t request;
+    logic   masked_any;
+    group_t masked_above;
+    group_t ready_above;
     group_t group_grant;
+    group_t group_above;
+    group_t cand_below;
+    logic   same_masked;
+    logic   same_ready;
+    logic   same;
     logic   picked;
     group_t mask_q;
 
     assign group_ready = ready_pad[g*GroupSize+:GroupSize];
     assign masked = group_ready & mask_q;
-    assign request = (masked != '0) ? masked : group_ready;
-    assign group_grant = request & ~below_any(request);
+    assign masked_any = masked != '0;
     assign picked = fire && top_grant[g];
+
+    // Masked and plain searches run side by side, and the select comes last,
+    // to keep the late ready inputs off a chain of two searches.
+    assign masked_above = below_any(masked);
+    assign ready_above = below_any(group_ready);
+    assign group_grant = masked_any ? (masked & ~masked_above) : (group_ready & ~ready_above);
+    assign group_above = masked_any ? masked_above : ready_above;
+
+    // The new candidate equals the current one when the current one is still
+    // requested and nothing below it is. The bits below it come from the
+    // candidate registers, so no search sits in front of this check.
+    assign cand_below = ~(cand_above_q[g] | cand_hot_q[g]);
+    assign same_masked = ((masked & cand_hot_q[g]) != '0) && ((masked & cand_below) == '0);
+    assign same_ready = ((group_ready & cand_hot_q[g]) != '0) && ((group_ready & cand_below) == '0);
+    assign same = masked_any ? same_masked : same_ready;
 
     // The ready vector shows a picked tag for one more cycle, so a candidate
     // equal to this cycle's pick is cancelled.
@@ -89,24 +110,25 @@ module mo_tm_retire
       if (!rst_ni) begin
         mask_q          <= '1;
         cand_valid_q[g] <= 1'b0;
-        cand_idx_q[g]   <= '0;
         cand_hot_q[g]   <= '0;
         cand_above_q[g] <= '0;
       end else begin
         if (picked) begin
           mask_q <= cand_above_q[g];
         end
-        cand_valid_q[g] <= (group_ready != '0) && !(picked && (group_grant & cand_hot_q[g]) != '0);
-        cand_idx_q[g]   <= one_hot_index(group_grant);
+        cand_valid_q[g] <= (group_ready != '0) && !(picked && same);
         cand_hot_q[g]   <= group_grant;
-        cand_above_q[g] <= below_any(group_grant);
+        cand_above_q[g] <= group_above;
       end
     end
+
+    // The index is encoded from the one-hot register when it is read.
+    assign cand_idx[g] = one_hot_index(cand_hot_q[g]);
 
     // A candidate must still be ready, because a tag can leave the ready set at any time.
     // The one-hot copy of the candidate keeps the check and the field read free
     // of an index decode.
-    assign cand_ok[g] = (group_ready & cand_hot_q[g]) != '0;
+    assign cand_ok[g]  = (group_ready & cand_hot_q[g]) != '0;
 
     // Each candidate's fields are read beside the ready check, so only a 16-way
     // select follows the second stage.
@@ -122,7 +144,13 @@ module mo_tm_retire
 `ifndef SYNTHESIS
     cand_hot_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     cand_valid_q[g] |-> cand_hot_q[g] == (GroupSize'(1) << cand_idx_q[g]));
+                     cand_valid_q[g] |-> cand_hot_q[g] == (GroupSize'(1) << cand_idx[g]));
+    cand_one_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cand_hot_q[g]));
+    cand_above_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cand_above_q[g] == below_any(
+        cand_hot_q[g]
+    ));
 `endif
 
     for (genvar i = 0; i < GroupSize; i++) begin : gen_slot
@@ -153,9 +181,9 @@ module mo_tm_retire
   assign pick_valid_o = top_valid && still_ready;
 
   if (NumGroups > 1) begin : gen_tag_many
-    assign pick_tag_o = (TagWidth'(top_idx) << IdxWidth) | TagWidth'(cand_idx_q[top_idx]);
+    assign pick_tag_o = (TagWidth'(top_idx) << IdxWidth) | TagWidth'(cand_idx[top_idx]);
   end else begin : gen_tag_one
-    assign pick_tag_o = TagWidth'(cand_idx_q[0]);
+    assign pick_tag_o = TagWidth'(cand_idx[0]);
   end
 
   always_comb begin
