@@ -279,7 +279,12 @@ module mo_rtt_buf
   logic      [RowWordCountWidth-1:0] row_words;
   logic                              row_room;
   logic                              row_seg_last;
-  logic      [     SegSlotWidth-1:0] drop_take;
+  slot_ptr_t                         drop_take;
+  logic                              drop_short;  // fewer slots readable than left to drop
+  logic                              drop_step;
+  slot_ptr_t                         drop_avail;
+  slot_ptr_t                         drop_rd_slot;
+  logic      [     SegSlotWidth-1:0] drop_left;
   logic                              drop_done;
   logic                              gd_rd_now;
   logic                              enter_drop;
@@ -322,9 +327,17 @@ module mo_rtt_buf
                   && (avail_q >= slot_ptr_t'(row_slots));
 
   // Dropped data is let go as soon as it is committed.
-  assign drop_take = (SegSlotWidth'(avail_q) < slots_left_q) ? SegSlotWidth'(avail_q)
-                                                              : slots_left_q;
+  assign drop_short = SegSlotWidth'(avail_q) < slots_left_q;
+  assign drop_take = drop_short ? avail_q : slot_ptr_t'(slots_left_q);
   assign drop_done = (rd_state_q == RdDrop) && (slots_left_q == '0);
+  assign drop_step = (rd_state_q == RdDrop) && !drop_done;
+
+  // Drop updates for both outcomes of the compare
+  assign drop_avail = drop_short ? (wr_req ? slot_ptr_t'(commit_step) : '0)
+                                 : avail_q + (wr_req ? slot_ptr_t'(commit_step) : '0)
+                                   - slot_ptr_t'(slots_left_q);
+  assign drop_rd_slot = drop_short ? rd_slot_q + avail_q : rd_slot_q + slot_ptr_t'(slots_left_q);
+  assign drop_left = drop_short ? slots_left_q - SegSlotWidth'(avail_q) : '0;
 
   // A grant closes here when it was discarded, and the output side has the port first.
   // A Query write holds no grant of the receive parser, so it closes with a
@@ -352,14 +365,14 @@ module mo_rtt_buf
     rd_step = '0;
     if (rd_state_q == RdStream && rd_issue) begin
       rd_step = slot_ptr_t'(row_slots);
-    end else if (rd_state_q == RdDrop && !drop_done) begin
-      rd_step = slot_ptr_t'(drop_take);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
+    end else if (drop_step) begin
+      avail_q <= drop_avail;
     end else if (wr_req) begin
       avail_q <= avail_q + slot_ptr_t'(commit_step) - rd_step;
     end else begin
@@ -411,8 +424,8 @@ module mo_rtt_buf
               discard_q  <= !head.grant_last;
             end
           end else begin
-            rd_slot_q <= rd_slot_q + slot_ptr_t'(drop_take);
-            slots_left_q <= slots_left_q - drop_take;
+            rd_slot_q <= drop_rd_slot;
+            slots_left_q <= drop_left;
             release_o <= SpaceWidth'(drop_take);
           end
         end
