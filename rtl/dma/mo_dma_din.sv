@@ -234,6 +234,9 @@ module mo_dma_din
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
   logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
+  logic       [  AxiStrbWidth-1:0] load_from;  // bytes from the lane up
+  logic       [  AxiStrbWidth-1:0] load_strb;
+  logic       [  AxiStrbWidth-1:0] next_strb;
   logic       [  AxiStrbWidth-1:0] bound_strb;
   logic       [HoldCountWidth-1:0] bound_reach;
 
@@ -257,7 +260,9 @@ module mo_dma_din
   // Dropped rows only drain the realigner, so they never wait for buffer space.
   assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
                    && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
-  assign bound_end = bound_active_q && row_fire && (bound_q == HoldCountWidth'(take));
+  // The boundary is used up when it is no further than the row, which is the
+  // same as bound_q == take without the select in front of the compare.
+  assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
   assign chunk_end = row_fire && (last_row_q || bound_end);
   assign row_write = row_fire && !ck_q.drop;
   assign chunk_ready_o = !ck_valid_q || chunk_end;
@@ -285,6 +290,15 @@ module mo_dma_din
   assign next_bytes = (next_left > chunk_len_t'(AxiStrbWidth)) ? (LaneWidth + 1)'(AxiStrbWidth)
                                                                : (LaneWidth + 1)'(next_left);
 
+  // Row strobes are compared per byte from the chunk and the count left, so
+  // they do not wait for the byte count select.
+  assign load_from = {AxiStrbWidth{1'b1}} << load_lane;
+
+  for (genvar b = 0; b < AxiStrbWidth; b++) begin : gen_row_strb
+    assign load_strb[b] = load_from[b] && (10'(b) < 10'(load_lane) + 10'(chunk_i.len));
+    assign next_strb[b] = chunk_len_t'(b) < next_left;
+  end
+
   always_comb begin
     row_bytes_next = row_bytes_q;
     if (chunk_ready_o) begin
@@ -311,14 +325,14 @@ module mo_dma_din
       ck_rows_q   <= '0;
       lane_q      <= load_lane;
       row_bytes_q <= load_bytes;
-      strb_full_q <= AxiStrbWidth'(((17'd1 << load_bytes) - 17'd1) << load_lane);
+      strb_full_q <= load_strb;
       last_row_q  <= chunk_i.len <= {4'b0, load_room};
     end else if (row_fire) begin
       ck_left_q <= next_left;
       ck_rows_q <= ck_rows_q + 1'b1;
       lane_q <= '0;
       row_bytes_q <= next_bytes;
-      strb_full_q <= AxiStrbWidth'((17'd1 << next_bytes) - 17'd1);
+      strb_full_q <= next_strb;
       last_row_q <= next_left <= chunk_len_t'(AxiStrbWidth);
     end
   end
