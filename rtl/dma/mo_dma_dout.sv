@@ -128,13 +128,17 @@ module mo_dma_dout
 
   // Both outcomes of a returned row are formed ahead, because rows_back comes
   // from the row pick late in the cycle.
-  logic [ReadCountWidth-1:0] rows_taken;
+  // The read handshake also comes late, so the chunk's rows are subtracted
+  // ahead and the handshake only selects.
+  logic                      rows_taken;
+  logic [ReadCountWidth-1:0] free_less_chunk;
   logic [ReadCountWidth-1:0] free_after_take;
   logic [ReadCountWidth-1:0] free_after_back;
 
-  assign rows_taken = (data_req_valid_o && data_req_ready_i) ? ReadCountWidth'(chunk_rows) : '0;
-  assign free_after_take = free_rows_q - rows_taken;
-  assign free_after_back = (free_rows_q + 1'b1) - rows_taken;
+  assign rows_taken = data_req_valid_o && data_req_ready_i;
+  assign free_less_chunk = free_rows_q - ReadCountWidth'(chunk_rows);
+  assign free_after_take = rows_taken ? free_less_chunk : free_rows_q;
+  assign free_after_back = rows_taken ? free_less_chunk + 1'b1 : free_rows_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
