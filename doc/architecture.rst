@@ -423,6 +423,12 @@ picked and is loaded from the registered copy. The DMA busy and grant held
 inputs arrive late in the cycle, so they reach only the candidate registers
 and the final check.
 
+Each group searches its masked and its plain ready bits side by side and
+selects between the two results last. The candidate is registered one-hot
+with the bits above it, and its index is encoded from the one-hot register
+when the pick is read. The cancel of a candidate equal to the pick compares
+the ready bits against those two registers, so it needs no search of its own.
+
 Escalation
 ~~~~~~~~~~
 
@@ -804,6 +810,19 @@ We removed stages rather than shortening them:
 - The segment offset and remainder of a grant are kept one segment ahead, so no
   32-bit add or compare sits between the grant and the read request.
 
+The RTT engine meets 600 MHz with no stage added to this budget:
+
+- The stop flag of the grant in the cursor is a register. It is loaded from
+  the next state of the stop vector, for the grant being loaded or the one
+  kept, so it always equals the stop bit of the current tag and a stop takes
+  effect at the same segment boundary as before.
+- A grant load and a segment step write their sums to separate registers,
+  with a registered flag to select between them. The open and load decisions
+  only enable registers and never steer an adder.
+- The buffer slots of the next request are registered with the segment length
+  and the segment remainder, so the space check and the space update start
+  from flip-flops.
+
 Descriptor, list and completion traffic must not delay a Data Out read:
 
 - Data Out reads win the AR port over descriptor and list reads.
@@ -829,19 +848,18 @@ out of order and seed 2 in order:
      - In order
      - Target
    * - ``perf_write_latency_q1``
-     - 173
-     - 170
+     - 172
+     - 169
      - 175
    * - ``perf_write_latency_q32``
+     - 171
      - 172
-     - 173
      - 175
    * - ``perf_write_latency_busy``
-     - 268
-     - 200
+     - 174
+     - 171
      - 175
 
-The typical RTT takes 169 cycles, 18 of them in the engine. In the busy test
-the longest cases come from the receive stream being held for up to about 100
-cycles before the RTT is decided, while the grant to header part stays within
-166 to 180 cycles.
+The shortest RTT takes 168 cycles in every test, and the engine's own part
+(RTT to the read's AR, plus the first R beat to the header) is at most 22
+cycles, in ``perf_write_latency_busy`` out of order.

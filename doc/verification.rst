@@ -75,6 +75,12 @@ along with the property.
      - ``mo_rtt``
      - k-induction, depth 3, yices
      - 103 s
+   * - The stop flag that the RTT engine registers for the grant in its cursor
+       equals the stop bit of that grant's tag
+     - ``seg_fetch``
+     - ``mo_rtt``
+     - k-induction, depth 3, yices
+     - same job
    * - The Data Out buffer offers each segment record at most once, and only
        one that was cut
      - ``seg_offer``

@@ -116,9 +116,23 @@ entries at odd alignment, out-of-order and in-order memory returns
 The stage-by-stage write latency budget is in `doc/architecture.rst`.
 
 Synthesis of the whole design at 600 MHz (`make synth`, ASAP7 slow corner,
-macros from the RAM wrappers), run on the landed RTL: 318,959 cells,
-69,242 um2, worst slack -58.1 ps with 39 failing endpoints, all in the RTT
-engine (see the known issues). Every other unit meets the clock in that run.
+macros from the RAM wrappers) meets the clock on the landed RTL:
+
+| Figure | Result |
+| --- | --- |
+| Cells | 322,072, of them 65,880 registers |
+| Area | 69,509 um2 |
+| Worst slack | +41.2 ps |
+| Failing endpoints | 0 |
+| Layout estimate | met with 14 ps to spare, latest path from the RTT engine's cursor select (`cur_loaded_q`) to the slot count of its next segment (`cur_slots_q`) |
+
+The three worst paths between registers:
+
+| Start | End | Slack |
+| --- | --- | --- |
+| `u_rx/u_in_slice.main_data_q[4]` | `u_rx/u_check.seg_beats_q[28]` | +41.2 ps |
+| `u_rx/u_check.fwd_valid_q` | `u_rx/u_check.len_ok_q` | +50.9 ps |
+| `u_rtt/u_buf.slots_left_q[0]` | `u_rtt/u_buf.rd_slot_q[8]` | +54.5 ps |
 
 Proofs at 4 tags, 2 queues and 2 grants (`make formal`, details in
 `doc/verification.rst`): all four properties are proved unbounded, by
@@ -158,13 +172,11 @@ switched off (`doc/protocol_model.rst`).
 
 ## Known issues
 
-- 600 MHz is not met in the last whole-design synthesis (`make synth` on the
-  landed RTL): worst slack -58.1 ps on 39 endpoints, all in the RTT engine,
-  from the current grant's tag through its stop lookup and the grant queue
-  pop to the cursor's next-offset and remaining-count registers. A run of an
-  earlier merge of the same fixes met the clock with +26.7 ps and no failing
-  endpoint. Results move by tens of picoseconds between runs, so this path
-  needs a register stage on the stop lookup rather than another run.
+- The synthesis result is sensitive to small RTL changes, although a run of the
+  same RTL repeats exactly. A rewrite of one select in the RTT engine, with
+  the same function, gave -171.0 ps on 129 endpoints (`make synth`), nearly
+  all in the Data In hold register of the DMA, whose shift count net was left
+  with fan-outs over 100.
 - A Task Management Request waits for a packet already started on the
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
