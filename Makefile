@@ -179,8 +179,12 @@ COV_UNIT_BUILDS := $(addprefix coverage-build-unit-,$(UNIT_BENCHES))
 coverage-build:
 	@$(MAKE) --no-print-directory $(sub_jobs) coverage-build-tb $(COV_UNIT_BUILDS)
 
+# Cover points bound into the design and the testbench
+COV_POINTS := $(addprefix dv/coverage/,mo_cov_points.sv mo_cov_rtt.sv mo_cov_cpl.sv mo_cov_coal.sv \
+  mo_cov_fetch.sv mo_cov_errlog.sv tb_cov_points.sv)
+
 coverage-build-tb:
-	$(call tb_build,$(TB_TOP),-f $(TB_FILELIST) dv/coverage/mo_cov_points.sv,$(COV_DIR)/tb,$(COV_DIR)/tb.build.log,$(TB_TOP) with coverage,$(COV_VFLAGS))
+	$(call tb_build,$(TB_TOP),-f $(TB_FILELIST) $(COV_POINTS),$(COV_DIR)/tb,$(COV_DIR)/tb.build.log,$(TB_TOP) with coverage,$(COV_VFLAGS))
 
 $(COV_UNIT_BUILDS): coverage-build-unit-%:
 	$(call tb_build,tb_$*,-f dv/unit/$*/tb_$*.f,$(COV_DIR)/unit/$*,$(COV_DIR)/unit_$*.build.log,unit bench $* with coverage,$(COV_VFLAGS))

@@ -19,11 +19,13 @@ module mo_cov_points #(
 );
   localparam int unsigned HeaderBeats = 4;
   localparam int unsigned MaxOutstanding = 16;
+  localparam logic [31:0] MaxTransferBytes = 32'h0200_0000;
   localparam logic [7:0] TypeNopOut = 8'h00;
   localparam logic [7:0] TypeCommand = 8'h01;
   localparam logic [7:0] TypeDataOut = 8'h02;
   localparam logic [7:0] TypeTmRequest = 8'h04;
   localparam logic [7:0] TypeQueryRequest = 8'h06;
+  localparam logic [7:0] TypeDataIn = 8'h22;
   localparam logic [7:0] TypeRtt = 8'h31;
 
   logic        rx_fire;
@@ -33,6 +35,10 @@ module mo_cov_points #(
   logic [ 7:0] rx_type_prev_q;
   logic [31:0] rx_seg_len_q;
   logic [31:0] rx_beats_due;
+  logic [31:0] rx_offset_q;
+  logic [31:0] tx_seg_len_q;
+  logic [31:0] tx_offset_q;
+  logic [31:0] tx_beats_due;
   logic [31:0] tx_beat_q;
   logic [ 7:0] tx_type_q;
   logic [ 7:0] tx_type_prev_q;
@@ -40,7 +46,7 @@ module mo_cov_points #(
   logic [ 7:0] tx_type_now;
   logic [ 4:0] reads_q;
   logic [ 4:0] writes_q;
-  logic        busy_at_reset_q;
+  logic        busy_at_reset_q = 1'b0;
   logic        in_reset_q;
 
   assign rx_fire = rx_valid_i && rx_ready_i;
@@ -48,6 +54,7 @@ module mo_cov_points #(
   assign rx_type_now = rx_beat_q == 0 ? rx_data_i[7:0] : rx_type_q;
   assign tx_type_now = tx_beat_q == 0 ? tx_data_i[7:0] : tx_type_q;
   assign rx_beats_due = HeaderBeats + (rx_seg_len_q + 32'd7) / 32'd8;
+  assign tx_beats_due = HeaderBeats + (tx_seg_len_q + 32'd7) / 32'd8;
 
   // STREAM TRACKING
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,18 +63,24 @@ module mo_cov_points #(
       rx_type_q      <= '0;
       rx_type_prev_q <= 8'hFF;
       rx_seg_len_q   <= '0;
+      rx_offset_q    <= '0;
       tx_beat_q      <= '0;
+      tx_seg_len_q   <= '0;
+      tx_offset_q    <= '0;
       tx_type_q      <= '0;
       tx_type_prev_q <= 8'hFF;
     end else begin
       if (rx_fire) begin
         if (rx_beat_q == 0) rx_type_q <= rx_data_i[7:0];
         if (rx_beat_q == 1) rx_seg_len_q <= rx_data_i[31:0];
+        if (rx_beat_q == 2) rx_offset_q <= rx_data_i[31:0];
         rx_beat_q <= rx_last_i ? '0 : rx_beat_q + 1;
         if (rx_last_i) rx_type_prev_q <= rx_type_now;
       end
       if (tx_fire) begin
         if (tx_beat_q == 0) tx_type_q <= tx_data_i[7:0];
+        if (tx_beat_q == 1) tx_seg_len_q <= tx_data_i[31:0];
+        if (tx_beat_q == 2) tx_offset_q <= tx_data_i[31:0];
         tx_beat_q <= tx_last_i ? '0 : tx_beat_q + 1;
         if (tx_last_i) tx_type_prev_q <= tx_type_now;
       end
@@ -88,7 +101,9 @@ module mo_cov_points #(
   end
 
   // The count registers clear with reset, so whether traffic was open is
-  // held in a register outside the reset.
+  // held in a register outside the reset. It starts clear, because the counts
+  // hold random values until the first reset and would otherwise count the
+  // first reset of every test as one under traffic.
   always_ff @(posedge clk_i) begin
     in_reset_q <= !rst_ni;
     if (rst_ni) busy_at_reset_q <= reads_q != 0 || writes_q != 0;
@@ -123,6 +138,17 @@ module mo_cov_points #(
   tx_nop_out_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     tx_fire && tx_beat_q == 0 && tx_data_i[7:0] == TypeNopOut);
+  tx_command_no_data_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_fire && tx_beat_q == 1 && tx_type_q == TypeCommand && tx_data_i[63:32] == '0);
+  rx_data_in_32mib_end_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rx_fire && rx_last_i && rx_type_q == TypeDataIn && rx_beat_q + 1 == rx_beats_due && rx_seg_len_q != 0
+    && rx_offset_q + rx_seg_len_q == MaxTransferBytes);
+  tx_data_out_32mib_end_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_fire && tx_last_i && tx_type_q == TypeDataOut && tx_beat_q + 1 == tx_beats_due && tx_seg_len_q != 0
+    && tx_offset_q + tx_seg_len_q == MaxTransferBytes);
   axi_reads_full_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) reads_q == 5'(MaxOutstanding));
   axi_writes_full_c :

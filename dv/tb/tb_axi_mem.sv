@@ -43,6 +43,15 @@ module tb_axi_mem (
     if (g_cfg.axi_must_be_idle) tb_log::error($sformatf("axi: %s at 0x%0h while the engine must be idle", channel, ax.addr));
   endfunction
 
+  // A burst shorter than 256 bytes that ends on a 4 KiB boundary inside a
+  // scatter entry, with the transfer going on past it
+  function automatic void note_split(mo_pkg::axi_ax_t ax);
+    int unsigned beats = int'(ax.len) + 1;
+    longint unsigned next = (64'(ax.addr) & ~64'hF) + 64'(beats) * 64'd16;
+    if (beats < MaxBeats && next[11:0] == 12'h0 && g_device != null && g_device.inside_transfer(next))
+      cover_event(CovBurstSplit4k);
+  endfunction
+
   function automatic tb_axi_burst new_burst(mo_pkg::axi_ax_t ax);
     tb_axi_burst burst = new();
     burst.id = ax.id;
@@ -137,6 +146,7 @@ module tb_axi_mem (
       // Handshakes on the present outputs
       if (req_i.aw_valid && rsp_o.aw_ready) begin
         check_address("AW", req_i.aw);
+        note_split(req_i.aw);
         if (writes_open >= MaxWrites) tb_log::error($sformatf("axi: write accepted with %0d already outstanding", writes_open));
         writes_open++;
         write_q.push_back(new_burst(req_i.aw));
@@ -150,6 +160,7 @@ module tb_axi_mem (
         tb_axi_burst burst;
         burst = new_burst(req_i.ar);
         check_address("AR", req_i.ar);
+        note_split(req_i.ar);
         if (reads_open >= MaxReads) tb_log::error($sformatf("axi: read accepted with %0d already outstanding", reads_open));
         reads_open++;
         burst.resp = g_cfg.error_for(burst.aligned(), burst.last_byte() + 1, 1'b1);

@@ -90,6 +90,25 @@ class tb_device;
     live.delete();
   endfunction
 
+  // True when the bytes at address - 1 and address lie in one scatter entry
+  // of a command the device holds, both inside its transfer
+  function bit inside_transfer(longint unsigned address);
+    foreach (live[tag]) if (entry_spans(live[tag].cmd, address)) return 1'b1;
+    foreach (answered[tag]) if (entry_spans(answered[tag].cmd, address)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  local static function bit entry_spans(tb_cmd cmd, longint unsigned address);
+    longint unsigned position = 0;
+    foreach (cmd.entries[e]) begin
+      longint unsigned low = cmd.entries[e].address;
+      longint unsigned high = low + 64'(cmd.entries[e].length);
+      if (address > low && address < high) return position + (address - low) < 64'(cmd.desc.expected_length);
+      position += 64'(cmd.entries[e].length);
+    end
+    return 1'b0;
+  endfunction
+
   // STORAGE
   static function bit [7:0] initial_byte(bit [7:0] lun, longint unsigned address);
     bit [63:0] hash = ({lun, address[55:0]} + 64'h1234_5678) * 64'hC2B2_AE3D_27D4_EB4F;

@@ -133,11 +133,23 @@ class tb_model;
       tb_log::check(cmd.read_data.size() == cmd.expected_transfer,
                     $sformatf("model: %s completed after %0d of %0d Data In bytes", where, cmd.read_data.size(), cmd.expected_transfer));
 
-    void'(check_image(cmd));
+    if (check_image(cmd) && !cmd.unsent() && !cmd.any_transfer && !cmd.skip_read_image && !cmd.data_dropped
+        && cmd.desc.direction != DirNone && moved_one_byte_entry(cmd))
+      cover_event(CovOneByteEntry);
     cmd.completed = 1'b1;
     mem.revoke(cmd.serial);
     finished.push_back(cmd);
     return head_ok;
+  endfunction
+
+  // A 1-byte scatter entry that the transfer passed through
+  static function bit moved_one_byte_entry(tb_cmd cmd);
+    int unsigned position = 0;
+    foreach (cmd.entries[e]) begin
+      if (cmd.entries[e].length == 1 && position < cmd.expected_transfer) return 1'b1;
+      position += cmd.entries[e].length;
+    end
+    return 1'b0;
   endfunction
 
   // HOST MEMORY IMAGE

@@ -61,6 +61,18 @@ class tb_perf_monitor;
   longint unsigned read_serial;
   int unsigned memory_latency;               // fewest cycles from AR to the first R beat
 
+  // READS OUTSTANDING
+  localparam int unsigned ReadLimit = 16;
+  int unsigned reads_open;
+  int unsigned most_reads_open;
+  longint unsigned cycles_at_read_limit;
+  longint unsigned ar_offered_at_limit;      // AR valid held by the engine with 16 open
+  int unsigned ar_past_limit;                // AR handshakes with 16 already open
+  longint unsigned open_read_address[16][$]; // by ID, oldest first
+  longint unsigned limit_snapshot[$];        // addresses open when the most were first reached
+  bit log_ar;
+  longint unsigned ar_log[$];
+
   // GRANT LATENCY
   grant_t grants[$];                         // RTTs whose first Data Out has not left
   longint unsigned open_bytes;               // granted on the link, not yet sent
@@ -106,9 +118,12 @@ class tb_perf_monitor;
   function void sample_axi(bit rst_n, mo_pkg::axi_req_t req, mo_pkg::axi_rsp_t rsp);
     if (!rst_n) begin
       foreach (read_issued[id]) read_issued[id].delete();
+      foreach (open_read_address[id]) open_read_address[id].delete();
       read_started = '{default: 1'b0};
+      reads_open = 0;
       return;
     end
+    count_reads(req, rsp);
     if (req.aw_valid && rsp.aw_ready && watch_aw_cycle == 0 && req.aw.addr + 64'd256 > watch_low && req.aw.addr < watch_high)
       watch_aw_cycle = cycle;
     if (req.r_ready && rsp.r_valid) begin
@@ -136,6 +151,31 @@ class tb_perf_monitor;
           grants[i].ar_cycle = cycle;
         end
       end
+    end
+  endfunction
+
+  // The check uses the count before this cycle's last R beat, as the memory
+  // model does.
+  local function void count_reads(mo_pkg::axi_req_t req, mo_pkg::axi_rsp_t rsp);
+    if (reads_open == ReadLimit) begin
+      cycles_at_read_limit++;
+      if (req.ar_valid) ar_offered_at_limit++;
+    end
+    if (req.ar_valid && rsp.ar_ready) begin
+      if (reads_open >= ReadLimit) ar_past_limit++;
+      reads_open++;
+      open_read_address[int'(req.ar.id)].push_back(64'(req.ar.addr));
+      if (log_ar) ar_log.push_back(64'(req.ar.addr));
+      if (reads_open > most_reads_open) begin
+        most_reads_open = reads_open;
+        limit_snapshot.delete();
+        foreach (open_read_address[id])
+          for (int i = 0; i < open_read_address[id].size(); i++) limit_snapshot.push_back(open_read_address[id][i]);
+      end
+    end
+    if (rsp.r_valid && req.r_ready && rsp.r.last) begin
+      reads_open--;
+      void'(open_read_address[int'(rsp.r.id)].pop_front());
     end
   endfunction
 

@@ -90,6 +90,7 @@ package tb_top_pkg;
 
   `include "tb_rng.svh"
   `include "tb_log.svh"
+  `include "tb_cov.svh"
   `include "tb_axi_error.svh"
   `include "tb_cfg.svh"
   `include "tb_mem.svh"
