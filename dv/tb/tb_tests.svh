@@ -52,6 +52,7 @@ class tb_tests;
       default: begin
         bit found;
         run_path(name, found);
+        if (!found) run_cover(name, found);
         if (!found) tb_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -462,4 +463,5 @@ class tb_tests;
   endtask
 
   `include "tb_corner_tests.svh"
+  `include "tb_cover_tests.svh"
 endclass

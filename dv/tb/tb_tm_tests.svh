@@ -63,6 +63,8 @@ class tb_tm_tests extends tb_tests;
       "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
+      "tm_outcomes": tm_outcomes();
+      "tm_abort_phases": tm_abort_phases();
       default: super.run(name);
     endcase
   endtask
@@ -1202,4 +1204,5 @@ class tb_tm_tests extends tb_tests;
 
   `include "tb_query_tests.svh"
   `include "tb_tm_race_tests.svh"
+  `include "tb_tm_cover_tests.svh"
 endclass

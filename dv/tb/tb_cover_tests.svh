@@ -1,0 +1,358 @@
+  task run_cover(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "axi_reads_full": axi_reads_full();
+      "queue_depths": queue_depths();
+      "sq_weights": sq_weights();
+      "coalesce_count_255": coalesce_count_255();
+      "grant_table_full": grant_table_full();
+      "rx_check_errors": rx_check_errors();
+      "list_entry_errors": list_entry_errors();
+      "one_byte_entries": one_byte_entries();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // SIXTEEN READS OUTSTANDING
+  // Every read takes 1,000 cycles. The Data Out reads of four writes keep
+  // their share of the read IDs busy, while a stream of small reads on six
+  // other queues keeps descriptor and list reads waiting for the rest.
+  task axi_reads_full();
+    localparam int unsigned Latency = 1000;
+    localparam int unsigned ReadLimit = 16;
+    localparam int unsigned ReadQueues = 6;
+    localparam int unsigned ReadsPerQueue = 40;
+    tb_perf_monitor monitor;
+    tb_cmd writes[$];
+    int unsigned data_reads = 0;
+    int unsigned queue_reads = 0;
+    int unsigned other_reads = 0;
+    int unsigned most_data = 0;
+    int unsigned most_other = 0;
+
+    monitor = watch_ports();
+    g_cfg.read_latency = Latency;
+    check_reset_values();
+    set_limits(256, 8192, 4);
+    host.setup_cq(0, 128, 1'b0);
+    for (int q = 0; q <= int'(ReadQueues); q++) host.setup_sq(q, 0, 32);
+    host.enable();
+    host.start_service();
+    device.grant_sizes = '{16384};
+    device.first_delay_max = 40;
+
+    for (int i = 0; i < 4; i++) begin
+      tb_cmd cmd = host.write10(0, 8'h00, take_lba(4), 4, 32);
+      writes.push_back(cmd);
+      host.submit(cmd);
+    end
+
+    // Reads of 512 bytes through a few list entries each
+    host.max_entry_bytes = 128;
+    submitters = ReadQueues;
+    for (int q = 1; q <= int'(ReadQueues); q++) begin
+      automatic int sq = q;
+      fork
+        begin
+          repeat (1500 + 50 * sq) @(negedge vif.clk);
+          for (int i = 0; i < int'(ReadsPerQueue) && monitor.cycles_at_read_limit < 2000; i++) begin
+            tb_cmd cmd = host.new_command(sq, OpRead10, 8'(sq), take_lba(1), 1, DirRead, 512, 0);
+            host.submit(cmd);
+            repeat (rng.range(150, 400)) @(negedge vif.clk);
+          end
+          submitters--;
+        end
+      join_none
+    end
+
+    // Open reads by kind, sampled every few cycles while the reads are posted
+    while (submitters > 0) begin
+      int unsigned data_open = 0;
+      int unsigned other_open = 0;
+      repeat (4) @(negedge vif.clk);
+      foreach (monitor.open_read_address[id])
+        for (int i = 0; i < monitor.open_read_address[id].size(); i++) begin
+          if (writes_hold(writes, monitor.open_read_address[id][i])) data_open++;
+          else other_open++;
+        end
+      if (data_open > most_data) most_data = data_open;
+      if (other_open > most_other) most_other = other_open;
+    end
+    host.max_entry_bytes = 65536;
+    finish(600000);
+
+    // What the reads were when the most were first open
+    foreach (monitor.limit_snapshot[i]) begin
+      longint unsigned address = monitor.limit_snapshot[i];
+      bit is_queue = 1'b0;
+      for (int q = 0; q <= int'(ReadQueues); q++)
+        if (address >= host.sq_base[q] && address < host.sq_base[q] + 64'(host.sq_size[q]) * 64'(DescBytes)) is_queue = 1'b1;
+      if (writes_hold(writes, address)) data_reads++;
+      else if (is_queue) queue_reads++;
+      else other_reads++;
+    end
+    $display("measure axi_reads_full most_reads_open=%0d limit=%0d (%0d Data Out, %0d descriptor and %0d list reads when first reached, at most %0d Data Out and %0d other reads open at once, %0d cycles at the limit, AR offered in %0d of them)",
+             monitor.most_reads_open, ReadLimit, data_reads, queue_reads, other_reads, most_data, most_other,
+             monitor.cycles_at_read_limit, monitor.ar_offered_at_limit);
+    tb_log::check(monitor.most_reads_open == ReadLimit,
+                  $sformatf("axi_reads_full: at most %0d reads outstanding, expected %0d", monitor.most_reads_open, ReadLimit));
+    tb_log::check(monitor.ar_past_limit == 0,
+                  $sformatf("axi_reads_full: %0d reads accepted with %0d already outstanding", monitor.ar_past_limit, ReadLimit));
+    g_cfg.read_latency = 150;
+    g_perf_monitor = null;
+  endtask
+
+  // True when a read at this address fetches write data of one of the commands
+  static function bit writes_hold(const ref tb_cmd writes[$], input longint unsigned address);
+    foreach (writes[w])
+      foreach (writes[w].entries[e])
+        if (address + 64'd16 > writes[w].entries[e].address
+            && address < writes[w].entries[e].address + 64'(writes[w].entries[e].length))
+          return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // QUEUES OF 2 AND 4,096 ENTRIES
+  // Each ring wraps at least once, so the phase bit of each CQ flips.
+  task queue_depths();
+    localparam int unsigned SmallCount = 7;
+    localparam int unsigned LargeCount = 4100;
+    check_reset_values();
+    host.setup_cq(0, 2, 1'b0);
+    host.setup_sq(0, 0, 2);
+    host.setup_cq(1, 4096, 1'b0);
+    host.setup_sq(1, 1, 4096);
+    regs.expect_read(tb_host::sq_reg(1, QSize), 32'd4096, 32'h1FFF, "SQ1_SIZE");
+    regs.expect_read(tb_host::cq_reg(0, QSize), 32'd2, 32'h1FFF, "CQ0_SIZE");
+    host.enable();
+    host.start_service();
+
+    fork
+      for (int i = 0; i < int'(SmallCount); i++) host.submit(host.test_unit_ready(0, 8'h00, 16));
+      for (int i = 0; i < int'(LargeCount); i++)
+        host.submit(host.test_unit_ready(1, 8'h01, 0), i % 64 == 63 || i == int'(LargeCount) - 1);
+    join
+    finish(2_000_000);
+    tb_log::check(host.cq_entries[0] == SmallCount && host.cq_entries[1] == LargeCount,
+                  $sformatf("CQ 0 took %0d and CQ 1 %0d entries, expected %0d and %0d", host.cq_entries[0], host.cq_entries[1],
+                            SmallCount, LargeCount));
+    tb_log::check(host.cq_phase[0] == 1'b0 && host.cq_phase[1] == 1'b0,
+                  $sformatf("CQ phases %0d and %0d after %0d and %0d entries", host.cq_phase[0], host.cq_phase[1], SmallCount,
+                            LargeCount));
+  endtask
+
+  // WEIGHTED ROUND ROBIN
+  // Every queue has work from the start, so a queue may fetch at most WEIGHT
+  // descriptors in a row while another one still has some.
+  task sq_weights();
+    localparam int unsigned PerQueue = 20;
+    int unsigned weights[3] = '{255, 1, 1};
+    int unsigned fetched[3] = '{0, 0, 0};
+    int unsigned longest[3] = '{0, 0, 0};
+    int unsigned run = 0;
+    int last = -1;
+    tb_perf_monitor monitor;
+
+    monitor = watch_ports();
+    monitor.log_ar = 1'b1;
+    check_reset_values();
+    host.setup_cq(0, 128, 1'b0);
+    foreach (weights[q]) begin
+      host.setup_sq(q, 0, 32, weights[q]);
+      regs.expect_read(tb_host::sq_reg(q, QCtrl), {8'd0, 8'(weights[q]), 16'h0001}, 32'h00FF_0001, $sformatf("SQ%0d_CTRL", q));
+    end
+    host.start_service();
+    foreach (weights[q]) for (int i = 0; i < int'(PerQueue); i++) host.submit(host.test_unit_ready(q, 8'(q), 0), 1'b0);
+    foreach (weights[q]) host.ring(q);
+    host.enable();
+    finish(200000);
+
+    foreach (monitor.ar_log[i]) begin
+      int q = -1;
+      bit other_work = 1'b0;
+      foreach (weights[k])
+        if (monitor.ar_log[i] >= host.sq_base[k] && monitor.ar_log[i] < host.sq_base[k] + 64'(host.sq_size[k]) * 64'(DescBytes)) q = k;
+      if (q < 0) continue;
+      foreach (weights[k]) if (k != q && fetched[k] < PerQueue) other_work = 1'b1;
+      run = q == last ? run + 1 : 1;
+      if (run > longest[q]) longest[q] = run;
+      tb_log::check(!other_work || run <= weights[q],
+                    $sformatf("SQ %0d of weight %0d fetched descriptor %0d of a run of %0d while another queue had work",
+                              q, weights[q], fetched[q], run));
+      fetched[q]++;
+      last = q;
+    end
+    foreach (weights[q])
+      tb_log::check(fetched[q] == PerQueue, $sformatf("SQ %0d: %0d descriptor reads seen, expected %0d", q, fetched[q], PerQueue));
+    $display("measure sq_weights longest_runs=%0d,%0d,%0d (weights %0d, %0d and %0d)", longest[0], longest[1], longest[2],
+             weights[0], weights[1], weights[2]);
+    g_perf_monitor = null;
+  endtask
+
+  // COALESCING COUNT OF 255
+  task coalesce_count_255();
+    localparam int unsigned Count = 255;
+    check_reset_values();
+    host.setup_cq(0, 512, 1'b1, Count, 0);
+    host.setup_sq(0, 0, 512);
+    host.enable();
+    for (int i = 0; i < int'(Count) - 1; i++) host.submit(host.test_unit_ready(0, 8'h00, 0), i % 32 == 31 || i == int'(Count) - 2);
+    wait_entries(0, Count - 1, 200000);
+    hold_irq(0, 1'b0, 500, "with 254 entries and COUNT 255");
+    host.submit(host.test_unit_ready(0, 8'h00, 0));
+    wait_entries(0, Count, 20000);
+    wait_irq(0, 1'b1, 100, "after the 255th entry with COUNT 255");
+    take_entries(0);
+    wait_irq(0, 1'b0, 10, "after the head doorbell");
+    finish(50000);
+  endtask
+
+  // FULL GRANT TABLE AND DATA OUT BUFFER
+  task grant_table_full();
+    localparam int unsigned Writes = 16;
+    localparam int unsigned GrantBytes = 1024;
+    localparam int unsigned SlowLatency = 3000;
+    tb_perf_monitor monitor;
+    tb_cmd big;
+    tb_dev_task big_task;
+    int unsigned rtts;
+    int unsigned cycles = 0;
+
+    monitor = watch_ports();
+    directed_setup(256, 8192, 4, 64);
+
+    // The link takes no beat while the first segment of a 64 KiB grant is
+    // read, so the buffer fills behind it.
+    device.grant_sizes = '{65536};
+    big = host.write10(0, 8'h00, take_lba(16), 16, 32);
+    host.submit(big);
+    wait_task(big, big_task);
+    while (device.rtt_packets == 0) @(negedge vif.clk);
+    g_cfg.tx_ready_percent = 0;
+    repeat (3000) @(negedge vif.clk);
+    tb_log::check(big_task.received == 0, $sformatf("%0d Data Out bytes arrived while the link took no beat", big_task.received));
+    g_cfg.tx_ready_percent = 100;
+    wait_completed(big);
+
+    // Sixteen writes of four 1 KiB grants each, while Data Out reads are slow
+    device.grant_sizes = '{GrantBytes};
+    rtts = device.rtt_packets;
+    g_cfg.read_latency = SlowLatency;
+    for (int i = 0; i < int'(Writes); i++) host.submit(host.write10(0, 8'(i % 4), take_lba(1), 1, 32));
+    while (device.rtt_packets - rtts < 40 && cycles < 60000) begin
+      @(negedge vif.clk);
+      cycles++;
+    end
+    repeat (2000) @(negedge vif.clk);
+    g_cfg.read_latency = 150;
+    finish(400000);
+    $display("measure grant_table_full rtts=%0d (%0d in the second part, receive held on %0d cycles)", device.rtt_packets,
+             device.rtt_packets - rtts, monitor.rx_low_cycles);
+    tb_log::check(device.rtt_packets - rtts == Writes * 4, $sformatf("%0d RTTs for %0d writes of four grants", device.rtt_packets - rtts,
+                                                                     Writes));
+    g_perf_monitor = null;
+  endtask
+
+  // RECEIVE CHECKS ON DATA IN AND RTT
+  // Each command takes one bad packet, which is dropped and logged, and then
+  // completes through its own good packets.
+  task rx_check_errors();
+    tb_cmd cmds[$];
+    tb_dev_task tasks[$];
+    bit [7:0] codes[$] = '{8'h13, 8'h13, 8'h14, 8'h10, 8'h10, 8'h11, 8'h12};
+    string cases[$] = '{"a Data In of length 0", "an RTT of count 0", "an RTT past GRANT_LIMIT", "an RTT on a read",
+                        "a Data In on a write", "an RTT at a skipped offset", "an RTT past the expected length"};
+
+    directed_setup(256, 8192, 1);
+    cmds.push_back(host.read10(0, 8'h00, take_lba(2), 2, 32));
+    cmds.push_back(host.write10(0, 8'h01, take_lba(1), 1, 32));
+    cmds.push_back(host.write10(0, 8'h02, take_lba(2), 2, 32));
+    cmds.push_back(host.read10(0, 8'h03, take_lba(1), 1, 32));
+    cmds.push_back(host.write10(0, 8'h04, take_lba(1), 1, 32));
+    cmds.push_back(host.write10(0, 8'h05, take_lba(2), 2, 32));
+    cmds.push_back(host.write10(0, 8'h06, take_lba(1), 1, 32));
+    foreach (cmds[i]) begin
+      tb_dev_task task_state;
+      cmds[i].manual = 1'b1;
+      cmds[i].expected_error = codes[i];
+      host.submit(cmds[i]);
+      wait_task(cmds[i], task_state);
+      tasks.push_back(task_state);
+    end
+
+    device.push(tb_device::stray(TypeDataIn, tasks[0].lun, tasks[0].tag, 0, 0));
+    device.push(tb_device::stray(TypeRtt, tasks[1].lun, tasks[1].tag, 0, 0));
+    device.push(device.make_rtt(tasks[2], 4096));
+    device.push(tb_device::stray(TypeRtt, tasks[2].lun, tasks[2].tag, 4096, 4096));
+    device.push(tb_device::stray(TypeRtt, tasks[3].lun, tasks[3].tag, 0, 4096));
+    device.push(tb_device::stray(TypeDataIn, tasks[4].lun, tasks[4].tag, 0, 512));
+    device.push(tb_device::stray(TypeRtt, tasks[5].lun, tasks[5].tag, 4096, 4096));
+    device.push(tb_device::stray(TypeRtt, tasks[6].lun, tasks[6].tag, 0, 8192));
+    wait_delivered();
+    foreach (cmds[i]) expect_log(codes[i], tasks[i].tag, 1, 1, cases[i]);
+    repeat (200) @(negedge vif.clk);
+    foreach (cmds[i]) tb_log::check(!cmds[i].completed, $sformatf("%s completed after %s", cmds[i].describe(), cases[i]));
+
+    // The good packets, from the offsets the dropped ones left alone
+    device.push(device.make_data_in(tasks[0], 8192));
+    device.push(device.make_answer(tasks[0]));
+    device.push(device.make_data_in(tasks[3], 4096));
+    device.push(device.make_answer(tasks[3]));
+    foreach (tasks[i]) begin
+      if (tasks[i].direction != DirWrite) continue;
+      while (tasks[i].granted < tasks[i].transfer) begin
+        device.push(device.make_rtt(tasks[i], 4096));
+        wait_received(tasks[i], tasks[i].granted);
+      end
+      device.push(device.make_answer(tasks[i]));
+    end
+    finish(200000);
+    expect_log_empty("the receive checks");
+  endtask
+
+  // SCATTER LISTS THAT END TOO SOON
+  // Data In past the last entry is not written. Where a zero-length entry
+  // stops the list, the spec leaves open whether later entries are written,
+  // so that read's data is not compared.
+  task list_entry_errors();
+    tb_cmd short_list;
+    tb_cmd zero_entry;
+    directed_setup();
+    short_list = host.new_command(0, OpRead10, 8'h00, take_lba(2), 2, DirRead, 0, 32);
+    short_list.desc.expected_length = 8192;
+    small_scatter(short_list, '{1000, 3096});
+    short_list.expected_error = 8'h25;
+    host.submit(short_list);
+    wait_completed(short_list);
+    expect_log(8'h25, -1, 1, 2, "Data In past the last scatter entry");
+
+    zero_entry = host.new_command(0, OpRead10, 8'h01, take_lba(1), 1, DirRead, 0, 32);
+    zero_entry.desc.expected_length = 4096;
+    small_scatter(zero_entry, '{1000, 0, 3096});
+    zero_entry.expected_error = 8'h25;
+    zero_entry.skip_read_image = 1'b1;
+    host.submit(zero_entry);
+    wait_completed(zero_entry);
+    expect_log(8'h25, -1, 1, 2, "a scatter entry of length 0");
+    finish(100000);
+    expect_log_empty("the scatter list errors");
+  endtask
+
+  // ONE-BYTE SCATTER ENTRIES
+  task one_byte_entries();
+    int unsigned mixed[$] = '{1, 3, 1, 1000, 1, 1, 3088, 1};
+    int unsigned single[$];
+    repeat (64) single.push_back(1);
+    directed_setup();
+    device.din_segment = 1000;
+    for (int i = 0; i < 4; i++) begin
+      bit write = i % 2 == 1;
+      bit short_list = i >= 2;
+      tb_cmd cmd = host.new_command(0, write ? OpWrite10 : OpRead10, 8'(i), take_lba(1), 1, write ? DirWrite : DirRead, 0, 32);
+      cmd.desc.expected_length = short_list ? 64 : 4096;
+      if (short_list) small_scatter(cmd, single);
+      else small_scatter(cmd, mixed);
+      host.submit(cmd);
+    end
+    finish(100000);
+  endtask
