@@ -106,8 +106,142 @@ Command path tests added later
      - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log
        entries first
 
-The cover points scored by ``make coverage`` are listed with the tests that
-reach them in ``dv/coverage/points.tsv``.
+Coverage tests
+--------------
+
+These tests reach cover points that the tests above leave out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``rx_check_errors``
+     - one bad packet for each of seven commands: a Data In of length 0, an
+       RTT of count 0, a second RTT with GRANT_LIMIT 1, an RTT on a read, a
+       Data In on a write, an RTT at a skipped offset and one past the
+       expected length, then the good packets
+     - codes 0x13, 0x13, 0x14, 0x10, 0x10, 0x11 and 0x12 logged in packet
+       order and in the entries, no command completed by a bad packet, data
+       through the offsets the dropped packets left alone
+   * - ``list_entry_errors``
+     - a read with 8 KiB of Data In for a 4 KiB scatter list, and a read
+       whose list holds an entry of length 0
+     - 0x25 in the entry and logged by the DMA, no host byte written past
+       the list, response buffer holding the Response
+   * - ``one_byte_entries``
+     - reads and writes through lists of 1-byte entries mixed with longer
+       ones, and through 64 entries of 1 byte, Data In in 1,000-byte packets
+     - memory image, Data Out bytes, entries
+   * - ``queue_depths``
+     - an SQ and a CQ of 2 entries with 7 commands, and an SQ and a CQ of
+       4,096 entries with 4,100 commands
+     - every entry, the phase bit of each CQ flipped after its wrap, SQ heads
+   * - ``sq_weights``
+     - 20 commands on each of three SQs of weights 255, 1 and 1, all posted
+       before CTRL.ENABLE is set
+     - no run of descriptor reads of one SQ longer than its weight while
+       another SQ has work, every descriptor read once
+   * - ``coalesce_count_255``
+     - 255 entries for a CQ with COUNT 255 and no timer
+     - interrupt low with 254 entries, high after the 255th, low after the
+       head doorbell
+   * - ``grant_table_full``
+     - a 64 KiB grant while the link takes no beat for 3,000 cycles, then
+       sixteen 4 KiB writes granted in 1 KiB RTTs while Data Out reads take
+       3,000 cycles
+     - no Data Out beat while the link is held, every RTT served, Data Out
+       bytes and entries
+   * - ``axi_reads_full``
+     - every AXI read takes 1,000 cycles. Four 16 KiB writes keep Data Out
+       reads open while 512-byte reads with short list entries arrive on six
+       more SQs every 150 to 400 cycles
+     - 16 reads outstanding reached, no AR handshake with 16 open, every
+       entry and the memory image
+
+Cover points
+------------
+
+``make coverage`` scores the cover points of ``dv/coverage/points.tsv``, which
+names the tests that reach each one. Where each kind of point sits is
+described in ``doc/verification.rst``. The table gives the groups and the
+tests that reach them in the last full run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cover points
+     - Reached by
+   * - Receive stream
+     - ``rx_header_cut_c``, ``rx_data_cut_c``, ``rx_overrun_c``,
+       ``rx_rtt_back_to_back_c``, ``rx_stall_c``, ``rx_data_in_32mib_end_c``
+     - ``malformed_packets``, ``din_cut_short``, ``rtt_back_to_back``, the
+       ``perf_*`` tests. The 32 MiB point is not reached
+   * - Transmit stream
+     - ``tx_stall_c``, ``tx_command_after_dout_c``, ``tx_tm_request_c``,
+       ``tx_query_request_c``, ``tx_nop_out_c``, ``tx_command_no_data_c``,
+       ``tx_data_out_32mib_end_c``
+     - ``rw_random``, ``perf_write_fill_*``, the task management tests,
+       ``query_read_write``, ``tur``. The 32 MiB point is not reached
+   * - AXI port
+     - ``axi_reads_full_c``, ``axi_writes_full_c``, ``axi_read_error_c``,
+       ``axi_write_error_c``, ``burst_split_4k_c``
+     - ``perf_write_latency_busy``, ``axi_errors``, ``dout_read_error``, the
+       ``perf_*`` tests. 16 reads outstanding are not reached
+   * - Interrupts and reset
+     - ``irq_upper_queue_c``, ``coalesce_count_1_c``,
+       ``coalesce_count_255_c``, ``coalesce_timer_c``,
+       ``reset_mid_traffic_c``
+     - ``interrupts``, ``coalesce_count_255``, ``rw_random``,
+       ``reset_mid_traffic``
+   * - Queues
+     - ``sq_depth_2_wrap_c``, ``sq_depth_4096_wrap_c``,
+       ``cq_depth_2_wrap_c``, ``cq_depth_4096_wrap_c``, ``cq_full_c``,
+       ``wrr_weight_1_turn_passed_c``, ``wrr_weight_255_turn_kept_c``
+     - ``queue_depths``, ``cq_full``, ``sq_weights``
+   * - Tags
+     - ``tag_limit_1_waiting_c``, ``tag_all_live_c``
+     - ``tag_limit_one``, ``write_early_answer``, ``tm_lu_reset_other_lun``
+   * - Grants and Data Out
+     - ``rtt_tag_grants_full_c``, ``rtt_grant_table_full_c``,
+       ``rtt_dout_buffer_full_c``
+     - ``grant_table_full``, ``perf_write_fill_q32``, ``rw_one_queue``
+   * - Scatter lists
+     - ``scatter_one_byte_entry_c``
+     - ``one_byte_entries``, ``query_write_cases``
+   * - Task management results
+     - ``tm_<function>_<result>_c`` for Abort Task, Clear Task Set, Logical
+       Unit Reset, Target Reset and Query Task, each answered complete,
+       succeeded or failed, rejected, timed out and ended by device lost,
+       ``tm_abort_task_not_found_c``, ``tm_query_task_not_found_c``,
+       ``tm_unknown_function_c``, ``tm_late_answer_c``
+     - ``tm_outcomes``, ``tm_registers``, ``reject_tm_request`` and the other
+       task management tests
+   * - Abort Task targets
+     - ``tm_target_queued_c``, ``tm_target_sent_c``,
+       ``tm_target_mid_data_c``, ``tm_target_grants_held_c``,
+       ``tm_target_answered_c``
+     - ``tm_abort_phases``
+   * - Error log
+     - one ``err_*`` point for each code the log takes (0x10 to 0x18, 0x20
+       to 0x25, 0x40 to 0x44) and ``late_traffic_c``
+     - ``rx_check_errors``, ``malformed_packets``, ``axi_errors``,
+       ``dout_read_error``, ``descriptor_checks``, the task management
+       tests, ``late_traffic``. Code 0x25 is not reached
+
+The last run reached 92 of the 96 points. The four others are listed with
+their reasons in ``dv/coverage/known_misses``:
+
+- ``axi_reads_full_c``. ``axi_reads_full`` fails on it, because at most 9
+  Data Out reads and 6 descriptor and list reads are ever open at once.
+- ``rx_data_in_32mib_end_c`` and ``tx_data_out_32mib_end_c``. Only
+  ``xfer_32mib`` moves 32 MiB. It needs about 4.2 million cycles, so it runs
+  in the second simulator from ``dv/tests/testlist_long``, which records no
+  coverage.
+- ``err_list_entry_c``. Only ``list_entry_errors`` raises 0x25, and it fails
+  on a known issue, so its run leaves no coverage data.
 
 Protocol model counterexamples
 ------------------------------
@@ -300,3 +434,18 @@ the doorbell write to the first beat of the request on the transmit stream.
      - random reads and writes on three queues with random aborts, Query
        Task and resets, backpressure on every port
      - every entry and the memory image
+   * - ``tm_outcomes``
+     - each of the five functions answered FUNCTION COMPLETE, FUNCTION
+       SUCCEEDED, FUNCTION FAILED and Reject, Abort Task and Query Task naming
+       no command, all five timing out at once, and all five waiting when the
+       escalation of two silent commands declares the device lost
+     - every entry and TM_STATUS, targets aborted only on success, five 0x42
+       logs, then 0x44, 0x42 and 0x43 for the escalation
+   * - ``tm_abort_phases``
+     - Abort Task of a command sent with no data moved, part way through its
+       Data In, holding two grants whose data reads are slow, answered with
+       its entry waiting behind a full CQ, and allocated with its scatter list
+       read outstanding
+     - the phase holds at the doorbell and when the request reaches the
+       device, entries 0x81 and 0x84 (answered target), the data that moved
+       before the abort

@@ -310,6 +310,27 @@ target fails below 90% of lines or branches, and when a cover point of
 ``dv/coverage/points.tsv`` is never hit unless ``dv/coverage/known_misses``
 names it with a reason. A failing test records no coverage.
 
+The cover points are ``cover property`` statements in ``dv/coverage``, built
+into the instrumented top level only. They sit where their event is seen:
+
+- at the ports of the engine (``mo_cov_points.sv``), for what the link
+  streams and the AXI port show;
+- bound to the ports of one unit, for state that the top-level ports do not
+  show. These are grants and Data Out bytes at the RTT engine, task
+  management entries, queue pointers and coalescing at the completion
+  writer, live tags at the allocator, picks of the fetch arbiter and the
+  error events at the error log. Only port lists are used, never a signal
+  inside a unit;
+- in the testbench (``tb_cov_points.sv``), for facts that only the testbench
+  knows, such as the length of a scatter entry or the phase in which the
+  device model holds a command. Class code counts each such event, and a
+  count that moves is scored as a hit.
+
+The Data Out buffer point is a lower bound. It counts bytes requested from
+memory and not yet passed to the transmit builder, at eight bytes per beat,
+and it is trusted only until the first discarded grant, read error or
+discarded Query write after reset.
+
 In ``make ci`` this run is also the test run of the Verilator lists, and a
 failing test fails the target there, so the plain benches are not built.
 ``make test-sim`` runs the second simulator's suites beside it, which together
@@ -328,6 +349,31 @@ level took over ten minutes of CPU time. The bench builds therefore cut
 functions at 2,000 statements (``--output-split-cfuncs``) and compile every
 generated file on its own. The longest file of the instrumented top level then
 takes about 25 s of CPU time.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from one ``make coverage JOBS=2`` run on a shared
+8-core machine. It took 24 minutes: 11 to build the instrumented top level
+and the unit benches, and 13 for the 107 runs. 105 runs passed. The other two,
+``axi_reads_full`` and ``list_entry_errors``, fail on the engine and are known
+issues, so they leave no coverage data.
+
+============ ================ ======================================
+Measure      Result           Target
+============ ================ ======================================
+Lines        1,534 of 1,568   at least 90%
+             (97.8%)
+Branches     1,453 of 1,501   at least 90%
+             (96.8%)
+Cover points 92 of 96         every point hit or in ``known_misses``
+============ ================ ======================================
+
+The four points that were missed are listed in ``dv/coverage/known_misses``
+and in the cover-point table of ``doc/test_plan.rst``. The 32 MiB points need
+``xfer_32mib``, which runs in the second simulator only and was not part of
+this run. The least covered files are ``mo_sqf_buf.sv`` (81.2% of lines) and
+``mo_rtt.sv`` (84.9%). No exclusion was added.
 
 Mutants
 -------

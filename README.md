@@ -136,9 +136,10 @@ killed and one waived as equivalent (`dv/mutants/waivers.tsv`), in 295 s alone o
 a loaded machine. Row m017 left the table when its line was rewritten, and
 m031 was drawn in its place.
 
-Coverage (`make coverage`, the whole test list and the unit benches): 97.2% of
-RTL lines and 96.5% of branches, 15 of the 16 cover points of
-`dv/coverage/points.tsv`.
+Coverage (`make coverage JOBS=2`, the whole test list and the unit benches,
+24 minutes): 97.8% of RTL lines and 96.8% of branches, 92 of the 96 cover
+points of `dv/coverage/points.tsv`, with the other four in
+`dv/coverage/known_misses`.
 
 `bash .ci/run` on a clean clone took 549 s on 8 cores: 97 instrumented unit
 and top-level runs and 34 runs in the second simulator passed, every proof
@@ -169,8 +170,15 @@ switched off (`doc/protocol_model.rst`).
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
   (`tm_lu_reset_write_stream` measures 8,185 cycles at 64 KiB segments).
-- One cover point is not reached (`dv/coverage/known_misses`): 16 AXI reads
-  outstanding.
+- Four cover points are not reached (`dv/coverage/known_misses`). 16 AXI
+  reads are never outstanding at once (`axi_reads_full` sees at most 9 Data
+  Out reads and 6 descriptor and list reads). Data In and Data Out ending at
+  32 MiB are reached only by `xfer_32mib`, which runs in the second simulator
+  outside the coverage run. Error 0x25 is raised only by `list_entry_errors`,
+  which fails.
+- A read that completes with error 0x25 (Data In past its scatter list, or a
+  list entry of length 0) never has its Response written to the response
+  buffer (`list_entry_errors`).
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
   simulator from `dv/tests/testlist_long`, outside `make ci`.
 - With 8 scatter entries cached per tag, the 1.3 KiB list lookahead holds
