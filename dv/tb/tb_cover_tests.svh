@@ -311,9 +311,9 @@
   endtask
 
   // SCATTER LISTS THAT END TOO SOON
-  // Data In past the last entry is not written. Where a zero-length entry
-  // stops the list, the spec leaves open whether later entries are written,
-  // so that read's data is not compared.
+  // Data In past the last entry is not written. Whether the entries after
+  // one of length 0 are written is not defined, so that read's data is not
+  // compared.
   task list_entry_errors();
     tb_cmd short_list;
     tb_cmd zero_entry;
