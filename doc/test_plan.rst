@@ -149,7 +149,7 @@ These tests reach cover points that the tests above leave out.
        head doorbell
    * - ``grant_table_full``
      - a 64 KiB grant while the link takes no beat for 3,000 cycles, then
-       sixteen 4 KiB writes granted in 1 KiB RTTs while Data Out reads take
+       sixteen 4 KiB writes granted in 1 KiB RTTs while every AXI read takes
        3,000 cycles
      - no Data Out beat while the link is held, every RTT served, Data Out
        bytes and entries
