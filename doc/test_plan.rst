@@ -178,13 +178,15 @@ tests that reach them in the last full run.
      - ``rx_header_cut_c``, ``rx_data_cut_c``, ``rx_overrun_c``,
        ``rx_rtt_back_to_back_c``, ``rx_stall_c``, ``rx_data_in_32mib_end_c``
      - ``malformed_packets``, ``din_cut_short``, ``rtt_back_to_back``, the
-       ``perf_*`` tests. The 32 MiB point is not reached
+       ``perf_*`` tests. The 32 MiB point only in a run of ``xfer_32mib``
+       outside ``make coverage``
    * - Transmit stream
      - ``tx_stall_c``, ``tx_command_after_dout_c``, ``tx_tm_request_c``,
        ``tx_query_request_c``, ``tx_nop_out_c``, ``tx_command_no_data_c``,
        ``tx_data_out_32mib_end_c``
      - ``rw_random``, ``perf_write_fill_*``, the task management tests,
-       ``query_read_write``, ``tur``. The 32 MiB point is not reached
+       ``query_read_write``, ``tur``. The 32 MiB point only in a run of
+       ``xfer_32mib`` outside ``make coverage``
    * - AXI port
      - ``axi_reads_full_c``, ``axi_writes_full_c``, ``axi_read_error_c``,
        ``axi_write_error_c``, ``burst_split_4k_c``
@@ -237,9 +239,9 @@ their reasons in ``dv/coverage/known_misses``:
 - ``axi_reads_full_c``. ``axi_reads_full`` fails on it, because at most 9
   Data Out reads and 6 descriptor and list reads are ever open at once.
 - ``rx_data_in_32mib_end_c`` and ``tx_data_out_32mib_end_c``. Only
-  ``xfer_32mib`` moves 32 MiB. It needs about 4.2 million cycles, so it runs
-  in the second simulator from ``dv/tests/testlist_long``, which records no
-  coverage.
+  ``xfer_32mib`` moves 32 MiB. It needs 4.7 million cycles, so it runs in the
+  second simulator from ``dv/tests/testlist_long``, which records no
+  coverage. One run of it alone on the instrumented top level hit both.
 - ``err_list_entry_c``. Only ``list_entry_errors`` raises 0x25, and it fails
   on a known issue, so its run leaves no coverage data.
 

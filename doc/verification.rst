@@ -372,7 +372,9 @@ Cover points 92 of 96         every point hit or in ``known_misses``
 The four points that were missed are listed in ``dv/coverage/known_misses``
 and in the cover-point table of ``doc/test_plan.rst``. The 32 MiB points need
 ``xfer_32mib``, which runs in the second simulator only and was not part of
-this run. The least covered files are ``mo_sqf_buf.sv`` (81.2% of lines) and
+this run. We ran it once alone on the instrumented top level, outside
+``make coverage``. It passed in 26 minutes (4.7 million cycles) and hit both
+32 MiB points, but not 16 reads outstanding. The least covered files are ``mo_sqf_buf.sv`` (81.2% of lines) and
 ``mo_rtt.sv`` (84.9%). No exclusion was added.
 
 Mutants
