@@ -367,6 +367,7 @@ module mo_ufshc
       .alloc_valid_i(alloc_fire),
       .alloc_ready_o(dma_alloc_ready),
       .alloc_i(alloc),
+      .fatal_i(fatal),
       .desc_rd_req_valid_i(desc_rd_req_valid),
       .desc_rd_req_ready_o(desc_rd_req_ready),
       .desc_rd_req_i(desc_rd_req),

@@ -20,6 +20,9 @@ module mo_dma
     output logic   alloc_ready_o,
     input  alloc_t alloc_i,
 
+    // Device lost
+    input logic fatal_i,
+
     // Descriptor reads
     input  logic         desc_rd_req_valid_i,
     output logic         desc_rd_req_ready_o,
@@ -247,6 +250,7 @@ module mo_dma
       .alloc_valid_i    (alloc_valid_i),
       .alloc_ready_o    (alloc_ready_o),
       .alloc_i          (alloc_i),
+      .fatal_i          (fatal_i),
       .cmd_go_valid_o   (cmd_go_valid_o),
       .cmd_go_ready_i   (cmd_go_ready_i),
       .cmd_go_tag_o     (cmd_go_tag_o),

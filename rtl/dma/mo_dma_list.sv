@@ -19,6 +19,9 @@ module mo_dma_list
     input  alloc_t alloc_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Device lost
+    input logic fatal_i,
+
     // Command release
     output logic cmd_go_valid_o,
     input  logic cmd_go_ready_i,
@@ -95,8 +98,10 @@ module mo_dma_list
 
   assign alloc_rec.tag = alloc_i.tag;
   assign alloc_rec.skip = alloc_i.error != ErrNone;
+  // A command allocated while the device is lost is answered at once and never
+  // sent, so its list is not read.
   assign alloc_rec.list       = (alloc_i.exp_len != '0) && (alloc_i.list_count != '0)
-                                && (alloc_i.dir == DirRead || alloc_i.dir == DirWrite);
+                                && (alloc_i.dir == DirRead || alloc_i.dir == DirWrite) && !fatal_i;
   assign alloc_rec.list_addr = alloc_i.list_addr;
   assign alloc_rec.list_count = alloc_i.list_count;
 
@@ -428,8 +433,31 @@ module mo_dma_list
     end
   end
 
+  // LIST WAIT FLAGS
+  // A tag whose list must be read is pending from its allocation. It can wait
+  // here for a free release slot for thousands of cycles and be answered
+  // meanwhile, and its list read must not start on a tag that looks drained.
+  // The pending count takes over at its first group read.
+  logic [NumTags-1:0] wait_q;
+  logic               wait_end;
+
+  assign wait_end = fetch_fire && work_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      if (wait_end) begin
+        wait_q[TagIdxWidth'(work_tag_q)] <= 1'b0;
+      end
+      if (alloc_valid_i) begin
+        wait_q[TagIdxWidth'(alloc_i.tag)] <= alloc_rec.list && !alloc_rec.skip;
+      end
+    end
+  end
+
   for (genvar t = 0; t < NumTags; t++) begin : gen_pending
-    assign pending_o[t] = pend_q[t] != '0;
+    assign pending_o[t] = (pend_q[t] != '0) || wait_q[t];
   end
 
   // ASSERTIONS
@@ -448,6 +476,8 @@ module mo_dma_list
   ));
   fetch_nonzero_a :
   assert property (list_req_valid_o |-> fetch_beats != '0);
+  wait_first_a :
+  assert property (wait_end |-> wait_q[TagIdxWidth'(work_tag_q)]);
   for (genvar t = 0; t < NumTags; t++) begin : gen_pend_a
     pend_range_a :
     assert property (pend_q[t] <= PendWidth'(3));

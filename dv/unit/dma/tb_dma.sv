@@ -87,6 +87,7 @@ module tb_dma;
       .alloc_valid_i      (alloc_valid),
       .alloc_ready_o      (alloc_ready),
       .alloc_i            (alloc),
+      .fatal_i            (1'b0),
       .desc_rd_req_valid_i(desc_req_valid),
       .desc_rd_req_ready_o(desc_req_ready),
       .desc_rd_req_i      (desc_req),
