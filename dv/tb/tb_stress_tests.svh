@@ -366,3 +366,58 @@
     finish_tm();
     expect_log_empty("aborts of writes waiting for their lists");
   endtask
+
+  // ABORT OF A COMMAND QUEUED BEHIND SLOW LISTS
+  // Four commands with slow scatter lists hold every release slot of the list
+  // prefetch, so the target waits for its list read to start. The abort is
+  // answered long before then, and the target must still end with 0x81 and
+  // never reach the device.
+  task tm_abort_list_queued();
+    tm_setup(256, 64, 2);
+    g_cfg.slow_latency = 2500;
+    device.tm_policy[0] = TmAnswerComplete;
+    device.tm_delay = 40;
+    for (int r = 0; r < 2; r++) begin
+      tb_cmd slow[$];
+      tb_cmd target = r == 0 ? host.read10(0, 8'h01, take_lba(8), 8, 48) : host.write10(0, 8'h01, take_lba(8), 8, 48);
+      int unsigned polls = 0;
+      tb_tm_expect item;
+
+      for (int i = 0; i < 4; i++) begin
+        tb_cmd cmd = host.read10(1, 8'h02, take_lba(2), 2, 48);
+        g_cfg.add_slow(cmd.desc.scatter_address, 64'(cmd.desc.scatter_count) * 64'(ScatterEntryBytes));
+        slow.push_back(cmd);
+        host.submit(cmd);
+      end
+      while (host.sq_freed[1] != host.sq_posted[1] && polls < 200) begin
+        host.read_sq_head(1);
+        polls++;
+      end
+      repeat (100) @(negedge vif.clk);
+
+      model.expect_engine_answer(target, ResponseAborted);
+      device.tm_named[0] = target;
+      host.submit(target);
+      polls = 0;
+      while (host.sq_freed[0] != host.sq_posted[0] && polls < 200) begin
+        host.read_sq_head(0);
+        polls++;
+      end
+      repeat (100) @(negedge vif.clk);
+      item = model.expect_tm_for(0, TmFunctionAbortTask, target);
+      item.target = target;
+      host.ring_slot_for(0, TmFunctionAbortTask, target);
+      item.rung_at = host.slot_rung_at[0];
+      wait_slot_idle(0);
+      wait_tm_entries();
+      expect_slot(0, TmServiceComplete, "the abort of a command queued behind slow lists");
+      device.tm_named[0] = null;
+
+      wait_completed(target, 20000);
+      foreach (slow[i]) wait_completed(slow[i], 20000);
+      tb_log::check(target.times_sent == 0 && model.engine_answered(target),
+                    $sformatf("round %0d: the aborted command was sent", r));
+    end
+    finish_tm();
+    expect_log_empty("aborts of commands queued behind slow lists");
+  endtask

@@ -66,6 +66,7 @@ class tb_tm_tests extends tb_tests;
       "query_write_abort": query_write_abort();
       "tm_stress": tm_stress();
       "tm_abort_slow_list": tm_abort_slow_list();
+      "tm_abort_list_queued": tm_abort_list_queued();
       default: super.run(name);
     endcase
   endtask
