@@ -279,10 +279,11 @@ Retire rule
 -----------
 
 Recovery offers a tag to the retire picker when it is live, answered, not
-already retiring, its DMA busy bit is clear (no write unacknowledged and no
-list read outstanding), it holds no grant, the transmit builder holds no
-command entry for it, and no task management slot has it in scope. The pick
-sets the retiring flag, and the free clears it along with live.
+already retiring, its DMA busy bit is clear (no write unacknowledged, and no
+list read outstanding or waiting to start), it holds no grant, the transmit
+builder holds no command entry for it, and no task management slot has it in
+scope. The pick sets the retiring flag, and the free clears it along with
+live.
 
 Recovery
 --------
@@ -646,6 +647,24 @@ and leaves the rest in the skip. The pending bit is ORed into the tag's busy
 bit, so the fault is logged (0x25) before the tag can retire. The cut itself
 was logged earlier by the receive parser (0x15), and that stays the command's
 error code.
+
+List wait
+~~~~~~~~~
+
+The first list read of a tag can wait a long time. The allocation queue of the
+list prefetch holds four tags, and its head waits while all four release slots
+are reserved, by released commands that the transmit builder has not taken or
+by first group reads still outstanding. Behind slow list reads a tag waits
+there for thousands of cycles, and recovery can answer it meanwhile (an Abort
+Task that finds it unsent, or device lost). Its busy bit must not rise after
+that answer, because the retire proof assumes it never does.
+
+We keep a wait bit per tag, set at allocation when the list must be read and
+cleared at the first group read, where the pending count takes over. The bit
+is ORed into the busy bit, so busy is already up when such an answer comes and
+the tag retires only after its list read has landed. A command allocated while
+the device is lost is answered at allocation, so its list is not read and it
+goes straight to the release queue, where the transmit builder drops it.
 
 Timing
 ~~~~~~

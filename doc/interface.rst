@@ -961,6 +961,11 @@ The transmit side drops a command that has not been sent when its tag is
 aborting or answered. A tag whose dropped command, dropped RTT or discarded
 grant came while it was aborting has lost traffic.
 
+A command with data has its first scatter entries read even when its tag is
+aborting or answered before that read starts, and it is dropped afterwards.
+Its completion entry is written only once the read has ended. A command
+allocated while FATAL is set is the exception, and its list is not read.
+
 Results
 ~~~~~~~
 
@@ -996,11 +1001,18 @@ it was handed to the transmit side ends with outcome 4 and logs 0x42 (source
 6, the log's tag field the slot number). The timeout fires between TM_TIMEOUT
 and TM_TIMEOUT + 2 ticks after the hand-over.
 
-Every request of a slot takes the slot's next sequence number (0 to 31,
-then 0 again) that belongs to no timed-out request still outstanding. The
-answer of a timed-out request, when it comes, is dropped as late traffic and
-frees its number. Clearing CTRL.ENABLE also frees every held number of a slot
-that is idle.
+A request takes the slot's next sequence number (0 to 31, then 0 again)
+that belongs to no timed-out request still outstanding when its doorbell is
+accepted, and it keeps the number whether or not it is sent. An Abort Task or
+Query Task that finds nothing (outcome 2) has therefore used its number, and
+so has a request ended by a device-lost verdict after its doorbell. The
+slot's next request takes the next free number after it. A doorbell that
+ends at once takes no number. This is the case for an unknown function
+(outcome 6) and for any doorbell while FATAL is set (outcome 5).
+
+The answer of a timed-out request, when it comes, is dropped as late traffic
+and frees its number. Clearing CTRL.ENABLE also frees every held number of a
+slot that is idle.
 
 Command timeout and escalation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
