@@ -362,9 +362,9 @@ checks its consequences:
 - A targeted request ends with 0x84 and sends nothing only if the target's
   answer had reached the engine, or its Command reached the device after the
   doorbell (no tag when the walk passed).
-- Such a request still takes the slot's next sequence number, because every
-  request of a slot does (Task management and recovery, Timeouts and
-  sequence numbers).
+- Such a request still takes the slot's next sequence number, because a
+  request takes its number when its doorbell is accepted (Task management
+  and recovery, Timeouts and sequence numbers).
 - An Abort Task that reaches the device before its target's Command means the
   Command was dropped. The command completes with 0x81 and must never reach
   the device.
@@ -380,8 +380,8 @@ with grants held or with its Response in flight.
 
 ``tm_stress`` seeds 1 and 2 are in ``dv/tests/testlist`` and seeds 3 to 8 in
 ``dv/tests/testlist_long``. We ran all eight in Verilator, seeds 1 to 8 in
-the simulator, and ``tm_abort_slow_list`` in both. Every run posted 640
-commands. Requests are counted by function over all Abort Task, Query Task,
+the simulator, and ``tm_abort_slow_list`` and ``tm_abort_list_queued`` in
+both. Every run posted 640 commands. Requests are counted by function over all Abort Task, Query Task,
 Logical Unit Reset and Clear Task Set requests of the run, and a result of
 0x84 means the request found nothing and sent nothing.
 
@@ -400,87 +400,75 @@ Logical Unit Reset and Clear Task Set requests of the run, and a result of
      - 4, 50
      - 103, 85, 16, 23
      - 28, 29
-     - fails, ``busy_after_answer_a`` at cycle 82,950
-     - 56 s
+     - passes
+     - 48 s
    * - 2
      - 205
      - 4, 52
      - 93, 78, 25, 19
      - 25, 28
      - passes
-     - 57 s
+     - 54 s
    * - 3
      - 208
      - 4, 51
      - 114, 95, 20, 16
      - 40, 29
      - passes
-     - 61 s
+     - 56 s
    * - 4
      - 228
      - 4, 49
      - 89, 55, 13, 24
      - 28, 13
-     - fails, ``busy_after_answer_a`` at cycles 41,823 and 83,737
-     - 47 s
+     - passes
+     - 52 s
    * - 5
      - 241
      - 4, 49
      - 85, 70, 17, 17
      - 26, 18
      - passes
-     - 66 s
+     - 48 s
    * - 6
      - 255
      - 4, 51
      - 102, 86, 15, 13
      - 33, 30
-     - fails, ``busy_after_answer_a`` at cycle 117,370
-     - 64 s
+     - passes
+     - 55 s
    * - 7
      - 208
      - 4, 49
      - 119, 63, 18, 16
      - 37, 21
      - passes
-     - 74 s
+     - 51 s
    * - 8
      - 214
      - 4, 46
      - 104, 70, 18, 13
      - 31, 24
      - passes
-     - 73 s
+     - 44 s
 
-Figures of the failing seeds come from runs with
-``+verilator+error+limit+1000``, which let the assertion through. Those runs
-end with every entry, memory image, ERR_LOG and device check passing. In the
-simulator seeds 2, 3, 5, 7 and 8 pass with the same traffic, seed 1 fails the
-same assertion, and seeds 4 and 6 take a different path and pass (19 to 62 s
-each at two threads). Every run hit tags unsent, waiting, mid-data, with
-grants held, with the Response in flight and answered.
+Every run hit tags unsent, waiting, mid-data, with grants held, with the
+Response in flight and answered.
 
-The failures share one pattern. An Abort Task finds its target unsent, the
-device answers FUNCTION COMPLETE or FUNCTION SUCCEEDED 40 cycles after taking
-the request, and 240 to 4,500 cycles later the DMA busy bit of the tag
-rises:
+Seeds 1, 4 and 6 used to fail ``busy_after_answer_a``. In each case an Abort
+Task found its target unsent, the device answered 40 cycles after taking the
+request, and 240 to 4,500 cycles later the DMA busy bit of the tag rose. The
+target was waiting in the allocation queue of the list prefetch, whose head
+waits while all four release slots are reserved (by first list reads still
+outstanding, with 2,500-cycle lists, or by released commands while transmit
+ready was low). Its busy bit was low there, and its list read started after
+the answer. The busy bit now stays up from the allocation of a tag whose list
+must be read (Microarchitecture, List wait).
 
-- seed 1, tag 12: a 4 KiB read whose list read takes 2,500 cycles, Abort
-  Task rung at cycle 82,400 and taken by the device at 82,667, assertion at
-  82,950;
-- seed 4, tag 25: a 2 KiB write whose list read takes 2,500 cycles, taken
-  by the device at 37,266, assertion at 41,823;
-- seed 4, tag 14: an 11 KiB write with a list of normal latency, rung at
-  81,757 while transmit ready was low and taken at 82,630, assertion at
-  83,737;
-- seed 6, tag 212: assertion at 117,370.
-
-A successful Abort Task answers the tag with 0x81 (Task management and
-recovery, Results), and the proof of the retire rule assumes that no busy
-bit rises after the answer.
-
-``tm_abort_slow_list`` tries to reproduce this alone. On two queues with the
-same backpressure it aborts a read or a write whose list read takes 2,500
-cycles, the device answering 10 to 3,200 cycles after the request, and then
-reuses the tag. It passes in both simulators, so the failure needs more
-than the slow list and the early answer.
+``tm_abort_slow_list`` did not reproduce this, because its target is alone and
+its list read starts at once. ``tm_abort_list_queued`` holds the four release
+slots with four reads whose lists take 2,500 cycles, then aborts a read and in
+a second round a write queued behind them, with the device answering FUNCTION
+COMPLETE 40 cycles after the request. It expects response 0x81 for the target,
+no Command at the device, and the four reads completed normally. On the RTL
+before the change it fails ``busy_after_answer_a`` in both rounds.

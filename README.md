@@ -208,11 +208,6 @@ switched off (`doc/protocol_model.rst`).
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
   (`tm_lu_reset_write_stream` measures 8,185 cycles at 64 KiB segments).
-- `tm_stress` fails on seeds 1, 4 and 6 (`dv/tests/known_issues`): the
-  `busy_after_answer_a` assertion sees a tag's DMA busy bit rise after an
-  Abort Task that found the tag's Command unsent has answered it. No
-  entry, memory or link check fails in those runs when the assertion is let
-  through (`doc/test_plan.rst`, Stress).
 - One cover point is not reached (`dv/coverage/known_misses`): 16 AXI reads
   outstanding.
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
