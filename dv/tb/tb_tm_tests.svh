@@ -68,6 +68,7 @@ class tb_tm_tests extends tb_tests;
       "tm_abort_slow_list": tm_abort_slow_list();
       "tm_outcomes": tm_outcomes();
       "tm_abort_phases": tm_abort_phases();
+      "tm_abort_list_queued": tm_abort_list_queued();
       default: super.run(name);
     endcase
   endtask
