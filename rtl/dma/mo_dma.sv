@@ -98,6 +98,7 @@ module mo_dma
 
   // TAG STATE
   logic        [NumTags-1:0]                     dead_q;
+  logic        [NumTags-1:0]                     axi_dead_q;  // AXI error, response buffer dropped
   logic        [NumTags-1:0]                     reported_q;
   logic        [NumTags-1:0][   CacheGroups-1:0] group_valid;
   logic        [NumTags-1:0]                     list_pending;
@@ -293,6 +294,7 @@ module mo_dma
       .rel_tag_o    (rel_tag[PortDin]),
       .rel_group_o  (rel_group[PortDin]),
       .dead_i       (dead_q),
+      .resp_dead_i  (axi_dead_q),
       .dead_valid_o (dead_set[ErrDinCursor]),
       .dead_tag_o   (dead_tag[ErrDinCursor]),
       .err_valid_o  (err_req[ErrDinCursor]),
@@ -362,6 +364,7 @@ module mo_dma
       .rel_tag_o    (rel_tag[PortDout]),
       .rel_group_o  (rel_group[PortDout]),
       .dead_i       (dead_q),
+      .resp_dead_i  (axi_dead_q),
       .dead_valid_o (dead_set[ErrDoutCursor]),
       .dead_tag_o   (dead_tag[ErrDoutCursor]),
       .err_valid_o  (err_req[ErrDoutCursor]),
@@ -407,6 +410,8 @@ module mo_dma
   );
 
   // DEAD AND REPORTED FLAGS
+  // Any DMA error stops the tag's data. Only AXI errors (0x20, 0x21) also drop
+  // its response buffer write, so a scatter list fault (0x25) still writes it.
   logic                          err_any;
   // The one-hot grant picks the source, so the index is not used.
   // verilator lint_off UNUSEDSIGNAL
@@ -421,11 +426,15 @@ module mo_dma
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dead_q     <= '0;
+      axi_dead_q <= '0;
       reported_q <= '0;
     end else begin
       for (int s = 0; s < NumErr; s++) begin
         if (dead_set[s]) begin
           dead_q[TagIdxWidth'(dead_tag[s])] <= 1'b1;
+        end
+        if (dead_set[s] && s != ErrDinCursor && s != ErrDoutCursor) begin
+          axi_dead_q[TagIdxWidth'(dead_tag[s])] <= 1'b1;
         end
       end
       if (err_any_q) begin
@@ -433,6 +442,7 @@ module mo_dma
       end
       if (alloc_valid_i) begin
         dead_q[TagIdxWidth'(alloc_i.tag)]     <= 1'b0;
+        axi_dead_q[TagIdxWidth'(alloc_i.tag)] <= 1'b0;
         reported_q[TagIdxWidth'(alloc_i.tag)] <= 1'b0;
       end
     end

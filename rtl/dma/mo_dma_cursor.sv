@@ -39,6 +39,7 @@ module mo_dma_cursor
 
     // Tag errors
     input  logic     [NumTags-1:0] dead_i,
+    input  logic     [NumTags-1:0] resp_dead_i,   // dead for response buffer writes
     output logic                   dead_valid_o,
     output tag_t                   dead_tag_o,
     output logic                   err_valid_o,
@@ -230,7 +231,8 @@ module mo_dma_cursor
   // over them first. The receive stream then never waits for a long list walk.
   assign walking = RespBuf && walk_on_q;
   assign need = walking ? walk_left_q : req_left_q;
-  assign tag_dead = dead_i[TagIdxWidth'(req_q.tag)];
+  assign tag_dead = (RespBuf && req_q.resp) ? resp_dead_i[TagIdxWidth'(req_q.tag)]
+                                             : dead_i[TagIdxWidth'(req_q.tag)];
   assign past_end = (left_q == '0) && (index_q >= end_q);
   assign group_ready = group_valid_i[TagIdxWidth'(req_q.tag)][index_q[2]];
 

@@ -1017,14 +1017,16 @@ module tb_dma;
       `WAIT_OR_QUIT(dout_done[tag] == douts + sent_douts)
     end
 
-    // Response buffer write, dropped on a tag with an error. Where the fault may
-    // have fallen in bytes that never came, the write follows whether it was met.
+    // Response buffer write, dropped on a tag with an AXI error and kept after a
+    // scatter list fault. Where an AXI fault may have fallen in bytes that never
+    // came, the write follows whether it was met.
     if (with_resp) begin
       `WAIT_OR_QUIT(hdr_count[tag] == hdrs + sent_hdrs)
       `WAIT_OR_QUIT(!busy[tag])
       send_din(tag, DinRespBuf, 0, $urandom_range(80, 32), c,
-               !expect_err || ((maybe_err || (fault == FaultDataAxi && dir == 2))
-                               && tag_err_count[tag] == err_before));
+               !expect_err || fault == FaultShortList || fault == FaultZeroEntry
+               || ((maybe_err || (fault == FaultDataAxi && dir == 2))
+                   && tag_err_count[tag] == err_before));
       sent_hdrs++;
     end
 
