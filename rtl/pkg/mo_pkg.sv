@@ -236,7 +236,6 @@ package mo_pkg;
     ErrRxAnswerKind  = 8'h16,
     ErrRxUnknownType = 8'h17,
     ErrRxRttAborting = 8'h18,
-    ErrRxUnexpected  = 8'h19,
     ErrAxiData       = 8'h20,
     ErrAxiList       = 8'h21,
     ErrAxiDesc       = 8'h22,
