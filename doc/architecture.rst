@@ -625,6 +625,15 @@ cursor table and cuts the transfer into chunks inside one entry and one
    * - ``mo_dma_axi_rd``, ``mo_dma_axi_wr``
      - AR, R, AW, W and B channels with their ID tables
 
+Tag errors
+~~~~~~~~~~
+
+Every DMA error on a tag sets its dead flag, which stops the tag's data in
+both cursors and in the Data Out row pick. AXI errors on data and list reads
+and on data writes (0x20, 0x21) also set a second flag, which the Data In
+cursor reads for response buffer writes alone. A scatter list fault (0x25)
+therefore stops the tag's data, but its response buffer is still written.
+
 Cut Data In
 ~~~~~~~~~~~
 
@@ -827,7 +836,9 @@ Descriptor, list and completion traffic must not delay a Data Out read:
 
 - Data Out reads win the AR port over descriptor and list reads.
 - Ten of the 16 read IDs belong to Data Out reads, so a full set of descriptor
-  and list reads never blocks one.
+  and list reads never blocks one. The plan queue of the Data Out read path
+  holds ten chunks beside the one in the row pick, so all ten IDs can be in
+  flight together.
 - After the first read of a Data Out request, AR stays idle for three cycles.
   Read data of different IDs may interleave beat by beat, and the gap lets the
   first beats of that read return before a later read is due.

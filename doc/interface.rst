@@ -794,6 +794,10 @@ is also logged in ERR_LOG.
        0x20 entry, which stays the command's error code (which of the two is
        free)
      - 0x24
+   * - scatter entry of length 0, or transfer bytes past the last entry
+       (see Scatter list)
+     - error on the command, its response buffer still written
+     - 0x25
 
 The checks are made in this order, and the first failure decides: header cut
 short, unknown type (including a type byte with bit 7 or 6 set), late traffic,
