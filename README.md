@@ -156,8 +156,9 @@ m031 was drawn in its place.
 
 Coverage (`make coverage JOBS=2`, the whole test list and the unit benches,
 24 minutes): 97.8% of RTL lines and 96.8% of branches, 92 of the 96 cover
-points of `dv/coverage/points.tsv`, with the other four in
-`dv/coverage/known_misses`.
+points of `dv/coverage/points.tsv`. Two of the misses belonged to
+`axi_reads_full` and `list_entry_errors`, which pass now but have not been
+through a coverage run, and the other two are in `dv/coverage/known_misses`.
 
 `bash .ci/run` on a clean clone took 549 s on 8 cores: 97 instrumented unit
 and top-level runs and 34 runs in the second simulator passed, every proof
@@ -214,15 +215,10 @@ switched off (`doc/protocol_model.rst`).
   Abort Task that found the tag's Command unsent has answered it. No
   entry, memory or link check fails in those runs when the assertion is let
   through (`doc/test_plan.rst`, Stress).
-- Four cover points are not reached (`dv/coverage/known_misses`). 16 AXI
-  reads are never outstanding at once (`axi_reads_full` sees at most 9 Data
-  Out reads and 6 descriptor and list reads). Data In and Data Out ending at
-  32 MiB are reached only by `xfer_32mib`, which runs in the second simulator
-  outside the coverage run. Error 0x25 is raised only by `list_entry_errors`,
-  which fails.
-- A read that completes with error 0x25 (Data In past its scatter list, or a
-  list entry of length 0) never has its Response written to the response
-  buffer (`list_entry_errors`).
+- Two cover points are not reached in the coverage run
+  (`dv/coverage/known_misses`). Data In and Data Out ending at 32 MiB are
+  reached only by `xfer_32mib`, which runs in the second simulator outside
+  the coverage run.
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
   simulator from `dv/tests/testlist_long` (in `make ci` through
   `make test-sim`), and the coverage figures do not include it.
