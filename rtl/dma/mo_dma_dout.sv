@@ -156,12 +156,11 @@ module mo_dma_dout
   logic  plan_pop;
   plan_t plan_head;
 
-  // The plan queue and the chunk in the row pick hold one chunk per data read
-  // ID. One entry more delayed the first read of a new grant by up to 83
-  // cycles under descriptor and response traffic.
+  // One plan entry per data read ID, so the IDs and not the plan queue bound
+  // the reads in flight. The chunk in the row pick holds one more entry.
   mo_fifo #(
       .data_t(plan_t),
-      .Depth (DataReadIds - 1)
+      .Depth (DataReadIds)
   ) u_plan_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
