@@ -156,11 +156,9 @@ module mo_dma_dout
   logic  plan_pop;
   plan_t plan_head;
 
-  // One plan entry per data read ID, so the IDs and not the plan queue bound
-  // the reads in flight. The chunk in the row pick holds one more entry.
   mo_fifo #(
       .data_t(plan_t),
-      .Depth (DataReadIds)
+      .Depth (8)
   ) u_plan_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
