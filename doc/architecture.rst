@@ -836,9 +836,7 @@ Descriptor, list and completion traffic must not delay a Data Out read:
 
 - Data Out reads win the AR port over descriptor and list reads.
 - Ten of the 16 read IDs belong to Data Out reads, so a full set of descriptor
-  and list reads never blocks one. The plan queue of the Data Out read path
-  holds ten chunks beside the one in the row pick, so all ten IDs can be in
-  flight together.
+  and list reads never blocks one.
 - After the first read of a Data Out request, AR stays idle for three cycles.
   Read data of different IDs may interleave beat by beat, and the gap lets the
   first beats of that read return before a later read is due.

@@ -362,10 +362,9 @@ Coverage results
 The figures below come from one ``make coverage JOBS=2`` run on a shared
 8-core machine. It took 24 minutes: 11 to build the instrumented top level
 and the unit benches, and 13 for the 107 runs. 105 runs passed. The other two,
-``axi_reads_full`` and ``list_entry_errors``, failed on the engine then and
-left no coverage data. Both pass since the fixes to the Data Out plan queue
-and to the response buffer after 0x25, but the coverage run has not been
-repeated.
+``axi_reads_full`` and ``list_entry_errors``, failed on the engine and left
+no coverage data. ``list_entry_errors`` passes since the response buffer is
+written after 0x25, but the coverage run has not been repeated.
 
 ============ ================ ======================================
 Measure      Result           Target
@@ -378,9 +377,9 @@ Cover points 92 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 
 The four points that were missed are described in the cover-point table of
-``doc/test_plan.rst``. The two 32 MiB points stay in
-``dv/coverage/known_misses``, and ``axi_reads_full_c`` and
-``err_list_entry_c`` left it when their tests passed. The 32 MiB points need
+``doc/test_plan.rst``. The two 32 MiB points and
+``axi_reads_full_c`` stay in ``dv/coverage/known_misses``, and
+``err_list_entry_c`` left it when its test passed. The 32 MiB points need
 ``xfer_32mib``, which runs in the second simulator only and was not part of
 this run. We ran it once alone on the instrumented top level, outside
 ``make coverage``. It passed in 26 minutes (4.7 million cycles) and hit both

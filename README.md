@@ -156,9 +156,9 @@ m031 was drawn in its place.
 
 Coverage (`make coverage JOBS=2`, the whole test list and the unit benches,
 24 minutes): 97.8% of RTL lines and 96.8% of branches, 92 of the 96 cover
-points of `dv/coverage/points.tsv`. Two of the misses belonged to
-`axi_reads_full` and `list_entry_errors`, which pass now but have not been
-through a coverage run, and the other two are in `dv/coverage/known_misses`.
+points of `dv/coverage/points.tsv`. One of the misses belonged to
+`list_entry_errors`, which passes now but has not been through a coverage
+run, and the other three are in `dv/coverage/known_misses`.
 
 `bash .ci/run` on a clean clone took 549 s on 8 cores: 97 instrumented unit
 and top-level runs and 34 runs in the second simulator passed, every proof
@@ -215,10 +215,15 @@ switched off (`doc/protocol_model.rst`).
   Abort Task that found the tag's Command unsent has answered it. No
   entry, memory or link check fails in those runs when the assertion is let
   through (`doc/test_plan.rst`, Stress).
-- Two cover points are not reached in the coverage run
-  (`dv/coverage/known_misses`). Data In and Data Out ending at 32 MiB are
-  reached only by `xfer_32mib`, which runs in the second simulator outside
-  the coverage run.
+- Three cover points are not reached in the coverage run
+  (`dv/coverage/known_misses`). 16 AXI reads are never outstanding at once
+  (`axi_reads_full` sees at most 9 Data Out reads and 6 descriptor and list
+  reads). Data In and Data Out ending at 32 MiB are reached only by
+  `xfer_32mib`, which runs in the second simulator outside the coverage run.
+- `axi_reads_full` fails. The Data Out plan queue holds 8 chunks beside the
+  one in the row pick, which caps Data Out reads at 9 of their 10 IDs. A
+  queue of 9 or 10 reaches 16 reads, but then `perf_write_latency_busy`
+  misses its target (207 cycles with in-order returns, target 175).
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
   simulator from `dv/tests/testlist_long` (in `make ci` through
   `make test-sim`), and the coverage figures do not include it.
