@@ -626,6 +626,15 @@ cursor table and cuts the transfer into chunks inside one entry and one
    * - ``mo_dma_axi_rd``, ``mo_dma_axi_wr``
      - AR, R, AW, W and B channels with their ID tables
 
+Tag errors
+~~~~~~~~~~
+
+Every DMA error on a tag sets its dead flag, which stops the tag's data in
+both cursors and in the Data Out row pick. AXI errors on data and list reads
+and on data writes (0x20, 0x21) also set a second flag, which the Data In
+cursor reads for response buffer writes alone. A scatter list fault (0x25)
+therefore stops the tag's data, but its response buffer is still written.
+
 Cut Data In
 ~~~~~~~~~~~
 

@@ -231,19 +231,25 @@ tests that reach them in the last full run.
        to 0x25, 0x40 to 0x44) and ``late_traffic_c``
      - ``rx_check_errors``, ``malformed_packets``, ``axi_errors``,
        ``dout_read_error``, ``descriptor_checks``, the task management
-       tests, ``late_traffic``. Code 0x25 is not reached
+       tests, ``late_traffic``, ``list_entry_errors``
 
-The last run reached 92 of the 96 points. The four others are listed with
-their reasons in ``dv/coverage/known_misses``:
+The last coverage run reached 92 of the 96 points. One of the four it
+missed, ``err_list_entry_c``, belongs to ``list_entry_errors``, which failed
+then and passes now. The test reads 0x25 back from ERR_LOG, the condition of
+the point, but coverage has not been run again since. The other three are
+listed with their reasons in ``dv/coverage/known_misses``:
 
 - ``axi_reads_full_c``. ``axi_reads_full`` fails on it, because at most 9
-  Data Out reads and 6 descriptor and list reads are ever open at once.
+  Data Out reads and 6 descriptor and list reads are ever open at once. The
+  Data Out plan queue holds 8 chunks beside the one in the row pick. A queue
+  of 9 or 10 reaches 16 reads, but delays the first read of a new grant past
+  the target of ``perf_write_latency_busy`` (207 cycles with in-order
+  returns).
+
 - ``rx_data_in_32mib_end_c`` and ``tx_data_out_32mib_end_c``. Only
   ``xfer_32mib`` moves 32 MiB. It needs 4.7 million cycles, so it runs in the
   second simulator from ``dv/tests/testlist_long``, which records no
   coverage. One run of it alone on the instrumented top level hit both.
-- ``err_list_entry_c``. Only ``list_entry_errors`` raises 0x25, and it fails
-  on a known issue, so its run leaves no coverage data.
 
 Protocol model counterexamples
 ------------------------------
