@@ -284,6 +284,7 @@ module mo_rtt_buf
   logic                              drop_step;
   slot_ptr_t                         drop_avail;
   slot_ptr_t                         drop_rd_slot;
+  slot_ptr_t                         drop_end_q;  // rd_slot_q + slots_left_q while dropping
   logic      [     SegSlotWidth-1:0] drop_left;
   logic                              drop_done;
   logic                              gd_rd_now;
@@ -336,7 +337,7 @@ module mo_rtt_buf
   assign drop_avail = drop_short ? (wr_req ? slot_ptr_t'(commit_step) : '0)
                                  : avail_q + (wr_req ? slot_ptr_t'(commit_step) : '0)
                                    - slot_ptr_t'(slots_left_q);
-  assign drop_rd_slot = drop_short ? rd_slot_q + avail_q : rd_slot_q + slot_ptr_t'(slots_left_q);
+  assign drop_rd_slot = drop_short ? commit_q : drop_end_q;
   assign drop_left = drop_short ? slots_left_q - SegSlotWidth'(avail_q) : '0;
 
   // A grant closes here when it was discarded, and the output side has the port first.
@@ -356,6 +357,17 @@ module mo_rtt_buf
       head_pop = head.query ? qry_close : (gd_rd_now || !head.grant_last);
     end else if (rd_issue && row_seg_last) begin
       head_pop = 1'b1;
+    end
+  end
+
+  // The end of a drop is summed while the reader is idle, so the drop step only
+  // selects between it and the commit pointer. The sum of rd_slot_q and
+  // slots_left_q holds still while the drop goes on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_end_q <= '0;
+    end else if (rd_state_q == RdIdle) begin
+      drop_end_q <= rd_slot_q + slot_ptr_t'(head.length >> 4) + slot_ptr_t'(|head.length[3:0]);
     end
   end
 
@@ -576,6 +588,8 @@ module mo_rtt_buf
   assert property (avail_q <= slot_ptr_t'(NumSlots));
   avail_tracks_a :
   assert property (avail_q == commit_q - rd_slot_q);
+  drop_end_a :
+  assert property (rd_state_q == RdDrop |-> drop_end_q == rd_slot_q + slot_ptr_t'(slots_left_q));
   row_no_overflow_a :
   assert property (meta_valid_q |-> row_in_ready);
   no_port_clash_a :
