@@ -200,11 +200,13 @@ module mo_dma_dout
   // verilator lint_off UNUSEDSIGNAL
   plan_t                         cur_q;
   // verilator lint_on UNUSEDSIGNAL
-  beat_idx_t                     cur_row_q;
+  logic                          first_row_q;  // the pick is at the chunk's first row
   chunk_len_t                    cur_left_q;
-  read_row_t                     rd_row_q;  // base plus row, kept beside the row count
-  logic       [   LaneWidth-1:0] pick_lane;
-  logic       [     LaneWidth:0] pick_room;
+  read_row_t                     rd_row_q;
+  logic       [   LaneWidth-1:0] pick_lane_q;
+  logic       [     LaneWidth:0] pick_room_q;
+  logic       [   LaneWidth+1:0] room_ahead_q;  // pick_room_q plus a whole row
+  logic                          fits_q;  // cur_left_q fits in the row at the pick
   logic       [     LaneWidth:0] pick_bytes;
   logic                          pick_ready;
   logic                          pick_err;
@@ -252,19 +254,17 @@ module mo_dma_dout
 
   assign rd_row = rd_row_q;
   assign land_hit = data_beat_valid_i && (data_beat_i.row == rd_row_q);
-  assign pick_lane = (cur_row_q == '0) ? cur_q.lane : '0;
-  assign pick_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane};
-  assign pick_bytes = ({4'b0, pick_room} < cur_left_q) ? pick_room : (LaneWidth + 1)'(cur_left_q);
+  assign pick_bytes = fits_q ? (LaneWidth + 1)'(cur_left_q) : pick_room_q;
   assign pick_ready = cur_valid_q && (cur_q.drop || row_hit_q || land_hit);
   assign pick_err = !cur_q.drop && (row_hit_q ? row_hit_err_q : data_beat_i.err);
-  assign pick_new_req = cur_q.first && (cur_row_q == '0);
+  assign pick_new_req = cur_q.first && first_row_q;
 
   // A new request starts only once the old one has left the packer, so beats
   // never mix two requests.
   assign pick_gate = !pick_new_req || (!r1_valid_q && (!tail_q || emit_last));
   assign pick_report = pick_err && !cur_dead_q;
   assign pick_fire = pick_ready && pick_gate && (!pick_report || err_ready_i);
-  assign pick_chunk_end = pick_fire && (cur_left_q == chunk_len_t'(pick_bytes));
+  assign pick_chunk_end = pick_fire && fits_q;
   assign plan_pop = !cur_valid_q || pick_chunk_end;
   assign land_take = pick_fire && !cur_q.drop && !row_hit_q;
   assign rd_req = pick_fire && !cur_q.drop && row_hit_q;
@@ -277,23 +277,44 @@ module mo_dma_dout
   assign dead_valid_o = err_valid_o && err_ready_i;
   assign dead_tag_o = cur_q.tag;
 
+  // The room of the row at the pick and the chunk end compare are formed a
+  // cycle ahead, so plan_pop, which enables every pick register, only waits for
+  // the handshake. A pick that is not the chunk's last takes the whole room.
+  logic [LaneWidth-1:0] load_lane;
+  logic [  LaneWidth:0] load_room;
+
+  assign load_lane = plan_head.lane;
+  assign load_room = (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, load_lane};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_q       <= '0;
-      cur_row_q   <= '0;
-      rd_row_q    <= '0;
-      cur_left_q  <= '0;
+      cur_valid_q  <= 1'b0;
+      cur_q        <= '0;
+      first_row_q  <= 1'b1;
+      rd_row_q     <= '0;
+      cur_left_q   <= '0;
+      pick_lane_q  <= '0;
+      pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
+      room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth);
+      fits_q       <= 1'b1;
     end else if (plan_pop) begin
-      cur_valid_q <= plan_valid;
-      cur_q       <= plan_head;
-      cur_row_q   <= '0;
-      rd_row_q    <= plan_head.base;
-      cur_left_q  <= plan_head.len;
+      cur_valid_q  <= plan_valid;
+      cur_q        <= plan_head;
+      first_row_q  <= 1'b1;
+      rd_row_q     <= plan_head.base;
+      cur_left_q   <= plan_head.len;
+      pick_lane_q  <= load_lane;
+      pick_room_q  <= load_room;
+      room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth) - (LaneWidth + 2)'(load_lane);
+      fits_q       <= plan_head.len <= chunk_len_t'(load_room);
     end else if (pick_fire) begin
-      cur_row_q  <= cur_row_q + 1'b1;
-      rd_row_q   <= rd_row_q + 1'b1;
-      cur_left_q <= cur_left_q - chunk_len_t'(pick_bytes);
+      first_row_q  <= 1'b0;
+      rd_row_q     <= rd_row_q + 1'b1;
+      cur_left_q   <= cur_left_q - chunk_len_t'(pick_room_q);
+      pick_lane_q  <= '0;
+      pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
+      room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth);
+      fits_q       <= cur_left_q <= chunk_len_t'(room_ahead_q);
     end
   end
 
@@ -365,7 +386,7 @@ module mo_dma_dout
       r1_valid_q <= pick_fire;
       r1_land_q  <= land_take;
       if (pick_fire) begin
-        r1_lane_q  <= pick_lane;
+        r1_lane_q  <= pick_lane_q;
         r1_bytes_q <= pick_bytes;
         r1_zero_q  <= cur_q.drop || pick_err;
         r1_err_q   <= cur_q.drop || pick_err;
@@ -495,6 +516,11 @@ module mo_dma_dout
   assert property (cur_valid_q && !cur_q.drop |-> row_hit_q == row_valid_q[rd_row_q]);
   row_hit_err_a :
   assert property (cur_valid_q && !cur_q.drop && row_hit_q |-> row_hit_err_q == row_err_q[rd_row_q]);
+  pick_ahead_a :
+  assert property (cur_valid_q |-> fits_q == (cur_left_q <= chunk_len_t'(pick_room_q))
+                   && pick_room_q == (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane_q}
+                   && room_ahead_q == (LaneWidth + 2)'(pick_room_q) + (LaneWidth + 2)'(AxiStrbWidth)
+                   && (first_row_q || pick_lane_q == '0));
   cur_dead_a :
   assert property (cur_valid_q && cur_dead_q |-> dead_i[TagIdxWidth'(cur_q.tag)]);
   row_pick_clear_a :
