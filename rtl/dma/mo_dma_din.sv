@@ -119,6 +119,7 @@ module mo_dma_din
   logic                      cut_beat;
   logic                      cut_fire;
   logic                      packet_end;
+  logic                      end_ready;
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      bound_active_q;
   logic                      notice_q;  // a cut waits for the cursor to stop its request
@@ -130,7 +131,10 @@ module mo_dma_din
   assign din_beat_ready_o = in_active_q && room_q && !(cut_beat && (bound_active_q || notice_q));
   assign beat_fire = din_beat_valid_i && din_beat_ready_o;
   assign cut_fire = beat_fire && cut_beat;
-  assign packet_end = beat_fire && (in_last_q || din_beat_i.last);
+  // The packet end is formed from registers and the beat alone rather than from
+  // beat_fire, whose wide fan-out would otherwise sit before the length pop.
+  assign end_ready = in_active_q && room_q && (in_last_q || (!bound_active_q && !notice_q));
+  assign packet_end = din_beat_valid_i && end_ready && (in_last_q || din_beat_i.last);
   assign len_pop = (!in_active_q || packet_end) && len_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,10 +350,15 @@ module mo_dma_din
   logic [   HoldBytes*8-1:0] merged;
   logic [   HoldBytes*8-1:0] merged_after_row;
   logic [   BeatBytes*8-1:0] beat_mask;
+  // The shifter takes its own copy of the hold count, kept apart from the count
+  // arithmetic. Without the keep, synthesis joins the two registers and the
+  // shift fan-out lands on the row check and the room compare.
+  (* keep *)
+  logic [HoldCountWidth-1:0] shift_count_q;
 
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
   assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
-  assign merged = hold_q | (beat_bits << {hold_count_q, 3'b000});
+  assign merged = hold_q | (beat_bits << {shift_count_q, 3'b000});
   assign merged_after_row = merged >> {take, 3'b000};
   assign count_after_row = hold_count_q - HoldCountWidth'(take);
   assign count_next       = (row_fire ? count_after_row : hold_count_q)
@@ -358,11 +367,13 @@ module mo_dma_din
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q       <= '0;
-      hold_count_q <= '0;
+      hold_q        <= '0;
+      hold_count_q  <= '0;
+      shift_count_q <= '0;
     end else if (row_fire || beat_fire) begin
-      hold_q       <= row_fire ? merged_after_row : merged;
-      hold_count_q <= count_next;
+      hold_q        <= row_fire ? merged_after_row : merged;
+      hold_count_q  <= count_next;
+      shift_count_q <= count_next;
     end
   end
 
@@ -495,10 +506,14 @@ module mo_dma_din
   endclocking
   default disable iff (!rst_ni); hold_range_a :
   assert property (32'(hold_count_q) <= HoldBytes);
+  shift_count_a :
+  assert property (shift_count_q == hold_count_q);
   room_a :
   assert property (room_q == (32'(hold_count_q) <= HoldBytes - BeatBytes));
   hold_enough_a :
   assert property (ck_valid_q |-> hold_enough_q == (hold_count_q >= HoldCountWidth'(row_bytes_q)));
+  packet_end_a :
+  assert property (packet_end == (beat_fire && (in_last_q || din_beat_i.last)));
   beat_last_a :
   assert property (beat_fire && in_left_q <= BeatLen |-> din_beat_i.last);
   in_last_a :
