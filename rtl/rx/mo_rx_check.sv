@@ -238,10 +238,13 @@ module mo_rx_check
   // The length under check is selected on beat 2, and the compares against the
   // table row get that cycle to themselves. Both lengths are compared and the
   // type picks a result, so the widely loaded type flag does not wait in front
-  // of the compare.
+  // of the compare. The forward flag picks between compares against the
+  // forwarded row and the read row in the same way.
   assign check_len = rtt_q ? in_hdr.word3 : seg_len_q;
-  assign count_fits = (in_hdr.word3[XferLenWidth-1:0] <= row.remaining);
-  assign seg_fits = (seg_len_q[XferLenWidth-1:0] <= row.remaining);
+  assign count_fits = fwd_valid_q ? (in_hdr.word3[XferLenWidth-1:0] <= fwd_row_q.remaining)
+                                  : (in_hdr.word3[XferLenWidth-1:0] <= ram_q.remaining);
+  assign seg_fits = fwd_valid_q ? (seg_len_q[XferLenWidth-1:0] <= fwd_row_q.remaining)
+                                : (seg_len_q[XferLenWidth-1:0] <= ram_q.remaining);
   assign type_known = (in_hdr.reserved0 == '0) && (in_hdr.upiu_type inside {
       UpiuDataIn, UpiuRtt, UpiuResponse, UpiuQueryResp, UpiuNopIn, UpiuReject, UpiuTmResp});
 
