@@ -64,13 +64,10 @@ class tb_tm_tests extends tb_tests;
       "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
-<<<<<<< HEAD
       "tm_stress": tm_stress();
       "tm_abort_slow_list": tm_abort_slow_list();
-=======
       "tm_outcomes": tm_outcomes();
       "tm_abort_phases": tm_abort_phases();
->>>>>>> dev-cov
       default: super.run(name);
     endcase
   endtask
@@ -1276,9 +1273,6 @@ class tb_tm_tests extends tb_tests;
 
   `include "tb_query_tests.svh"
   `include "tb_tm_race_tests.svh"
-<<<<<<< HEAD
   `include "tb_stress_tests.svh"
-=======
   `include "tb_tm_cover_tests.svh"
->>>>>>> dev-cov
 endclass
