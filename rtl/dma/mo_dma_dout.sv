@@ -245,6 +245,7 @@ module mo_dma_dout
   logic                          row_hit_q;  // row_valid_q of rd_row_q
   logic                          row_hit_err_q;  // row_err_q of rd_row_q
   read_row_t                     step_row;
+  read_row_t                     step_row_q;  // rd_row_q plus one
   logic                          stay_valid;
   logic                          stay_err;
   logic                          step_valid;
@@ -292,6 +293,7 @@ module mo_dma_dout
       cur_q        <= '0;
       first_row_q  <= 1'b1;
       rd_row_q     <= '0;
+      step_row_q   <= read_row_t'(1);
       cur_left_q   <= '0;
       pick_lane_q  <= '0;
       pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
@@ -302,6 +304,7 @@ module mo_dma_dout
       cur_q        <= plan_head;
       first_row_q  <= 1'b1;
       rd_row_q     <= plan_head.base;
+      step_row_q   <= plan_head.base + 1'b1;
       cur_left_q   <= plan_head.len;
       pick_lane_q  <= load_lane;
       pick_room_q  <= load_room;
@@ -310,6 +313,7 @@ module mo_dma_dout
     end else if (pick_fire) begin
       first_row_q  <= 1'b0;
       rd_row_q     <= rd_row_q + 1'b1;
+      step_row_q   <= step_row_q + 1'b1;
       cur_left_q   <= cur_left_q - chunk_len_t'(pick_room_q);
       pick_lane_q  <= '0;
       pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
@@ -318,7 +322,7 @@ module mo_dma_dout
     end
   end
 
-  assign step_row = rd_row_q + 1'b1;
+  assign step_row = step_row_q;
   assign stay_valid = row_valid_q[rd_row_q] || land_hit;
   assign stay_err = land_hit ? data_beat_i.err : row_err_q[rd_row_q];
   assign step_valid = row_valid_q[step_row] || (data_beat_valid_i && data_beat_i.row == step_row);
@@ -521,6 +525,8 @@ module mo_dma_dout
                    && pick_room_q == (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane_q}
                    && room_ahead_q == (LaneWidth + 2)'(pick_room_q) + (LaneWidth + 2)'(AxiStrbWidth)
                    && (first_row_q || pick_lane_q == '0));
+  step_row_a :
+  assert property (step_row_q == rd_row_q + 1'b1);
   cur_dead_a :
   assert property (cur_valid_q && cur_dead_q |-> dead_i[TagIdxWidth'(cur_q.tag)]);
   row_pick_clear_a :
