@@ -83,6 +83,13 @@ module mo_rtt
   tag_t               fail_tag;
   logic [NumTags-1:0] fail_set;
   tag_t               cur_tag_q;
+  // Copies of cur_tag_q for the tag decode and the stop lookup, each of which
+  // loads every bit with a 256-way tree. The keep stops synthesis from joining
+  // them with cur_tag_q.
+  (* keep *)
+  tag_t               cur_tag_mark_q;
+  (* keep *)
+  tag_t               cur_tag_stop_q;
   logic               empty_open;
   logic               cur_query_q;
 
@@ -92,7 +99,7 @@ module mo_rtt
   always_comb begin
     for (int unsigned t = 0; t < NumTags; t++) begin
       fail_set[t] = (fail_valid && (fail_tag == tag_t'(t)))
-          || (empty_open && !cur_query_q && (cur_tag_q == tag_t'(t)));
+          || (empty_open && !cur_query_q && (cur_tag_mark_q == tag_t'(t)));
     end
   end
 
@@ -250,7 +257,7 @@ module mo_rtt
     end else if (cur_load) begin
       cur_stop_q <= stop_next[grant_next.grant.tag[TagIdxWidth-1:0]];
     end else if (cur_valid_q) begin
-      cur_stop_q <= stop_next[cur_tag_q[TagIdxWidth-1:0]];
+      cur_stop_q <= stop_next[cur_tag_stop_q[TagIdxWidth-1:0]];
     end
   end
 
@@ -279,6 +286,8 @@ module mo_rtt
   always_ff @(posedge clk_i) begin
     if (cur_load) begin
       cur_tag_q       <= grant_next.grant.tag;
+      cur_tag_mark_q  <= grant_next.grant.tag;
+      cur_tag_stop_q  <= grant_next.grant.tag;
       cur_lun_q       <= grant_next.grant.lun;
       cur_query_q     <= grant_next.query;
       cur_off_q       <= grant_next.grant.offset;
@@ -540,6 +549,8 @@ module mo_rtt
   ));
   stop_lookup_a :
   assert property (cur_valid_q |-> cur_stop_q == stop[cur_tag_q[TagIdxWidth-1:0]]);
+  tag_copies_a :
+  assert property (cur_valid_q |-> cur_tag_mark_q == cur_tag_q && cur_tag_stop_q == cur_tag_q);
   lost_no_pile_a :
   assert property (!(lost_wait_q && open_lost && read_lost));
 `endif
