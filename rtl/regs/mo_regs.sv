@@ -213,15 +213,15 @@ module mo_regs
   );
 
   // REGISTER VIEW
-  function automatic word_t view(reg_sel_t sel);
+  function automatic word_t view(reg_sel_t sel, queue_idx_t sq_index, queue_idx_t cq_index);
     word_t           value;
     sq_cfg_t         sq;
     cq_cfg_t         cq;
     tm_slot_req_t    req;
     tm_slot_status_t status;
     value = '0;
-    sq = sq_cfg_q[sel.index];
-    cq = cq_cfg_q[sel.index];
+    sq = sq_cfg_q[sq_index];
+    cq = cq_cfg_q[cq_index];
     status = tm_status_i[sel.slot];
     req = (sel.slot == slot_t'(EscSlot)) ? status.req : slot_req_q[sel.slot];
     case (sel.area)
@@ -289,6 +289,12 @@ module mo_regs
   logic     ar_ready_q;
   logic     ar_held_q;
   reg_sel_t rd_sel_q;
+  // The queue index steers both 32-way configuration multiplexers, so each of
+  // them reads its own copy. The keep stops synthesis from joining the copies.
+  (* keep *)
+  queue_idx_t rd_sq_index_q;
+  (* keep *)
+  queue_idx_t rd_cq_index_q;
   logic     rd_log_q;  // rd_sel_q names ERR_LOG
   reg_sel_t ar_sel;
   logic     r_valid_q;
@@ -327,10 +333,12 @@ module mo_regs
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
       rd_sel_q <= ar_sel;
+      rd_sq_index_q <= ar_sel.index;
+      rd_cq_index_q <= ar_sel.index;
       rd_log_q <= (ar_sel.area == AreaGlobal) && (ar_sel.word == WordErrLog);
     end
     if (!r_valid_q) begin
-      r_data_q <= view(rd_sel_q);
+      r_data_q <= view(rd_sel_q, rd_sq_index_q, rd_cq_index_q);
     end
   end
 
@@ -404,7 +412,7 @@ module mo_regs
     end
     if (wr_start) begin
       wr_sel_q   <= wr_sel;
-      wr_value_q <= (view(wr_sel) & ~wr_mask) | (wr_data_q & wr_mask);
+      wr_value_q <= (view(wr_sel, wr_sel.index, wr_sel.index) & ~wr_mask) | (wr_data_q & wr_mask);
     end
   end
 
@@ -770,6 +778,9 @@ module mo_regs
   default disable iff (!rst_ni);
 
   // Handshakes
+  index_copies_a :
+  assert property (ar_held_q |-> rd_sq_index_q == rd_sel_q.index
+                   && rd_cq_index_q == rd_sel_q.index);
   b_stable_a :
   assert property (b_valid_q && !axil_req_i.b_ready |=> b_valid_q);
   r_stable_a :
