@@ -206,19 +206,6 @@ module mo_rtt
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
   logic                        load_more;
-  // Step sums from both sources of the next offset and remainder. The keep
-  // stops synthesis from folding the cur_loaded_q select back in front of the
-  // adders.
-  (* keep *)
-  len_t                        step_off_from_load;
-  (* keep *)
-  len_t                        step_off_from_step;
-  (* keep *)
-  len_t                        step_rem_from_load;
-  (* keep *)
-  len_t                        step_rem_from_step;
-  logic                        step_more_from_load;
-  logic                        step_more_from_step;
   seg_len_t                    head_seg;
   len_t                        head_off_next;
   len_t                        head_rem_next;
@@ -239,7 +226,7 @@ module mo_rtt
   assign cur_rem_next = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
   assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
   assign load_more    = grant_head_valid ? head_more : direct_more;
-  assign step_more    = cur_loaded_q ? step_more_from_load : step_more_from_step;
+  assign step_more    = cur_rem_next > len_t'(cur_seg_q);
   assign load_len     = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
   assign step_len     = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
 
@@ -273,14 +260,6 @@ module mo_rtt
       cur_stop_q <= stop_next[cur_tag_stop_q[TagIdxWidth-1:0]];
     end
   end
-
-  // STEP SUMS
-  assign step_off_from_load  = load_off_next_q + len_t'(cur_seg_q);
-  assign step_off_from_step  = step_off_next_q + len_t'(cur_seg_q);
-  assign step_rem_from_load  = load_rem_next_q - len_t'(cur_seg_q);
-  assign step_rem_from_step  = step_rem_next_q - len_t'(cur_seg_q);
-  assign step_more_from_load = load_rem_next_q > len_t'(cur_seg_q);
-  assign step_more_from_step = step_rem_next_q > len_t'(cur_seg_q);
 
   // LOAD SUMS
   // The load sums are formed for the queue head and for a direct grant apart,
@@ -329,8 +308,8 @@ module mo_rtt
     // Also written when a load takes over in the same cycle, so the step sums
     // never depend on the load decision.
     if (open_fire) begin
-      step_off_next_q <= cur_loaded_q ? step_off_from_load : step_off_from_step;
-      step_rem_next_q <= cur_loaded_q ? step_rem_from_load : step_rem_from_step;
+      step_off_next_q <= cur_off_next + len_t'(cur_seg_q);
+      step_rem_next_q <= cur_rem_next - len_t'(cur_seg_q);
       step_more_q     <= step_more;
     end
   end
