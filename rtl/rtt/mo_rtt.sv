@@ -327,11 +327,7 @@ module mo_rtt
   seg_id_t                         seg_id_q;
   logic         [  SpaceWidth-1:0] space_q;
   logic         [  SpaceWidth-1:0] release_slots;
-  // Both space outcomes are kept as nets. Synthesis otherwise folds the issue
-  // select into the subtrahend, and the late issue then waits on the adder.
-  (* keep *)
   logic         [  SpaceWidth-1:0] space_kept;
-  (* keep *)
   logic         [  SpaceWidth-1:0] space_taken;
   logic                            at_boundary;
   seg_len_t                        new_len;
