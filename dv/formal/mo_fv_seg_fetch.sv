@@ -373,6 +373,8 @@ module mo_fv_seg_fetch
                                                      : u_rtt.cur_rem_q[DoutSegWidth-1:0]));
       end
       if (u_rtt.cur_valid_q) begin
+        cursor_tag_copies :
+        assert (u_rtt.cur_tag_mark_q == u_rtt.cur_tag_q && u_rtt.cur_tag_stop_q == u_rtt.cur_tag_q);
         cursor_stop : assert (u_rtt.cur_stop_q == u_rtt.stop[tag_idx_t'(u_rtt.cur_tag_q)]);
         cursor_slots : assert (u_rtt.cur_slots_q == u_rtt.first_slots(u_rtt.cur_len_q));
       end
