@@ -206,6 +206,13 @@ module mo_rtt
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
   logic                        load_more;
+  seg_len_t                    head_seg;
+  len_t                        head_off_next;
+  len_t                        head_rem_next;
+  logic                        head_more;
+  len_t                        direct_off_next;
+  len_t                        direct_rem_next;
+  logic                        direct_more;
   logic                        step_more;
   seg_len_t                    load_len;
   seg_len_t                    step_len;
@@ -218,7 +225,7 @@ module mo_rtt
   assign cur_off_next = cur_loaded_q ? load_off_next_q : step_off_next_q;
   assign cur_rem_next = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
   assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
-  assign load_more    = grant_next.grant.count > len_t'(grant_seg);
+  assign load_more    = grant_head_valid ? head_more : direct_more;
   assign step_more    = cur_rem_next > len_t'(cur_seg_q);
   assign load_len     = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
   assign step_len     = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
@@ -254,6 +261,18 @@ module mo_rtt
     end
   end
 
+  // LOAD SUMS
+  // The load sums are formed for the queue head and for a direct grant apart,
+  // and the head valid flag only picks a result, so it stays off the adders.
+  // A direct grant is never a Query write.
+  assign head_seg        = grant_head.query ? QuerySegBytes : max_seg_q;
+  assign head_off_next   = grant_head.grant.offset + len_t'(head_seg);
+  assign head_rem_next   = grant_head.grant.count - len_t'(head_seg);
+  assign head_more       = grant_head.grant.count > len_t'(head_seg);
+  assign direct_off_next = grant_i.offset + len_t'(max_seg_q);
+  assign direct_rem_next = grant_i.count - len_t'(max_seg_q);
+  assign direct_more     = grant_i.count > len_t'(max_seg_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_loaded_q <= 1'b0;
@@ -276,8 +295,8 @@ module mo_rtt
       cur_seg_q       <= grant_seg;
       cur_len_q       <= load_len;
       cur_slots_q     <= first_slots(load_len);
-      load_off_next_q <= grant_next.grant.offset + len_t'(grant_seg);
-      load_rem_next_q <= grant_next.grant.count - len_t'(grant_seg);
+      load_off_next_q <= grant_head_valid ? head_off_next : direct_off_next;
+      load_rem_next_q <= grant_head_valid ? head_rem_next : direct_rem_next;
       load_more_q     <= load_more;
     end else if (open_fire) begin
       cur_off_q   <= cur_off_next;
@@ -308,7 +327,11 @@ module mo_rtt
   seg_id_t                         seg_id_q;
   logic         [  SpaceWidth-1:0] space_q;
   logic         [  SpaceWidth-1:0] release_slots;
+  // Both space outcomes are kept as nets. Synthesis otherwise folds the issue
+  // select into the subtrahend, and the late issue then waits on the adder.
+  (* keep *)
   logic         [  SpaceWidth-1:0] space_kept;
+  (* keep *)
   logic         [  SpaceWidth-1:0] space_taken;
   logic                            at_boundary;
   seg_len_t                        new_len;

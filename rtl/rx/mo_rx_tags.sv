@@ -31,12 +31,7 @@ module mo_rx_tags
   logic [NumTags-1:0]                      claimed_q;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
-    // The grant events reach every tag late, so each tag's event is kept as
-    // one net. The event then drives one gate per tag rather than every
-    // counter bit of all 256 tags.
-    (* keep *)
     logic up;
-    (* keep *)
     logic down;
     logic set;
     logic clear;
