@@ -272,8 +272,14 @@ slow corner gives these figures:
    * - Margin by the layout estimate
      - 67 ps
 
-In the whole-design run (``make synth``) no failing endpoint lies in the
-receive parser, and none of its paths is among the 200 worst.
+The length checks compare against both the forwarded row and the read row,
+and the forward flag picks the result. The flag loads the whole row, so it is
+kept out of the compares.
+
+In the whole-design run (``make synth``) the four failing endpoints are grant
+counters of the receive parser (``u_tags.count_q``), reached from the
+registered RTT flag (``rtt_q``) through the grant push, which fans out to
+every tag.
 
 Retire rule
 -----------
@@ -585,7 +591,7 @@ dropped Query write sends none of them. All three hold by k-induction, and
 their covers reach a Query segment, a discard record, a Query Request data
 byte on the link and the beats of a dropped Query write.
 
-Three cuts keep late control signals off wide paths of the transmit side:
+These cuts keep late control signals off wide paths of the transmit side:
 
 - The packet turns use a registered copy of ``cmd_hold``, and only the picks
   see the live one, so the header and beat muxes do not wait for it. A rising
@@ -595,6 +601,15 @@ Three cuts keep late control signals off wide paths of the transmit side:
   still streaming when it is taken, so no cycle is lost while data flows.
 - A local grant always passes through the grant queue, so its select stays
   off the cursor adders.
+- The grant load sums are formed for the queue head and for a direct grant
+  apart, and the head valid flag only picks one of them.
+- Both outcomes of the buffer space update carry a keep attribute, because
+  synthesis otherwise folds the issue select into the subtraction.
+- The tag decode and the stop lookup of the cursor read their own copies of
+  the grant tag, so the lost-grant report does not share their load.
+- A drop in the RTT buffer sets its end slot while the reader is idle. The
+  sum of the read pointer and the slots left to drop holds still during the
+  drop, so each drop step only selects the end slot or the commit pointer.
 
 Scatter-gather DMA
 ------------------
@@ -669,6 +684,16 @@ These stages were added or moved to meet 600 MHz:
   up a cycle ahead. A flag set in that cycle is missed, and the second report
   it can cause is dropped by the error arbiter, which passes only the first
   report of a tag.
+- The Data Out row pick registers the lane and room of its row and whether
+  the rest of the chunk fits in that row, at each load and step. The chunk
+  end and the plan queue pop then wait only for the pick handshake.
+- The next row of the pick has its own register beside ``rd_row_q``, so the
+  lookup of its flags needs no increment.
+- The Data In packet end is formed from registers and the beat, not from the
+  beat handshake, which fans out to the whole hold register.
+- The Data In hold shifter reads its own copy of the hold count. The copy
+  carries a keep attribute because synthesis would otherwise join the two
+  registers, and the shift fan-out would be back on the count compares.
 - The cursor increments bits 63:32 of its address in two 16-bit parts.
 - No stage was added on the way from the RTT to the Data Out header.
 

@@ -119,23 +119,23 @@ entries at odd alignment, out-of-order and in-order memory returns
 The stage-by-stage write latency budget is in `doc/architecture.rst`.
 
 Synthesis of the whole design at 600 MHz (`make synth`, ASAP7 slow corner,
-macros from the RAM wrappers) meets the clock on the landed RTL:
+macros from the RAM wrappers) does not yet meet the clock on the landed RTL:
 
 | Figure | Result |
 | --- | --- |
-| Cells | 322,072, of them 65,880 registers |
-| Area | 69,509 um2 |
-| Worst slack | +41.2 ps |
-| Failing endpoints | 0 |
-| Layout estimate | met with 14 ps to spare, latest path from the RTT engine's cursor select (`cur_loaded_q`) to the slot count of its next segment (`cur_slots_q`) |
+| Cells | 321,284, of them 65,938 registers |
+| Area | 69,487 um2 |
+| Worst slack | -25.6 ps |
+| Failing endpoints | 4, all grant counters of the receive parser |
+| Layout estimate | met with 4 ps to spare, latest path from the held write address of the register block (`wr_addr_sel_q`) to its read-modify-write value (`wr_value_q`) |
 
 The three worst paths between registers:
 
 | Start | End | Slack |
 | --- | --- | --- |
-| `u_rx/u_in_slice.main_data_q[4]` | `u_rx/u_check.seg_beats_q[28]` | +41.2 ps |
-| `u_rx/u_check.fwd_valid_q` | `u_rx/u_check.len_ok_q` | +50.9 ps |
-| `u_rtt/u_buf.slots_left_q[0]` | `u_rtt/u_buf.rd_slot_q[8]` | +54.5 ps |
+| `u_rx/u_check.rtt_q` | `u_rx/u_tags.count_q[521]` | -25.6 ps |
+| `u_rx/u_check.rtt_q` | `u_rx/u_tags.count_q[497]` | -15.4 ps |
+| `u_rx/u_check.rtt_q` | `u_rx/u_tags.count_q[566]` | -4.7 ps |
 
 Proofs at 4 tags, 2 queues and 2 grants (`make formal`, details in
 `doc/verification.rst`): all four properties are proved unbounded, by
@@ -200,11 +200,16 @@ switched off (`doc/protocol_model.rst`).
 
 ## Known issues
 
+- The whole design misses 600 MHz by 25.6 ps on four grant counters of the
+  receive parser (`make synth`). The grant push reaches the counters of all
+  256 tags, and its buffer tree is on the path.
 - The synthesis result is sensitive to small RTL changes, although a run of the
-  same RTL repeats exactly. A rewrite of one select in the RTT engine, with
-  the same function, gave -171.0 ps on 129 endpoints (`make synth`), nearly
-  all in the Data In hold register of the DMA, whose shift count net was left
-  with fan-outs over 100.
+  same RTL repeats exactly. The paths that fail move between units from one
+  change to the next, mostly where a late select or a register with a
+  fan-out over 100 is left with a weak buffer tree. Variants of the RTT
+  cursor and of the receive grant counters with the same function gave
+  between -25.6 ps and -108.1 ps, in the RTT cursor, the RTT space count, the
+  Data Out row pick and the register block.
 - A Task Management Request waits for a packet already started on the
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
