@@ -357,3 +357,50 @@ specification and checked by a test written from it.
      - An RTT or Data In for any Query is refused as a UPIU on a non-data
        command (0x10).
      - ``query_write_cases``
+
+Stress and coverage tests
+-------------------------
+
+The stress test with 200 tags live and the directed coverage tests found the
+faults below in the RTL. Each test was written from the specification, and
+each fix was checked by the test that found it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T-1
+     - A command waits in the DMA's allocation queue behind four slow first
+       list reads, with its busy bit low. An Abort Task finds it unsent and
+       answers it with 0x81, and the list read then starts on the answered
+       tag, so busy rises after the answer. The tag could retire while the
+       list read of its old command is still to come.
+     - serious
+     - A per-tag list wait bit holds busy from allocation to the first list
+       read. A command allocated while the device is lost reads no list.
+     - ``tm_stress`` seeds 1 to 8; ``tm_abort_list_queued``;
+       ``busy_after_answer_a``
+   * - T-2
+     - A read whose Data In runs past its scatter list completes with 0x25,
+       but its Response is never written to the response buffer, because
+       every DMA error set the one flag that also stops response buffer
+       writes.
+     - moderate
+     - A second per-tag flag, set only by AXI errors (0x20 and 0x21), stops
+       response buffer writes. The error table gives 0x25 its own row.
+     - ``list_entry_errors``
+   * - T-3
+     - With slow memory, Data Out reads never pass 9 of their 10 IDs, so at
+       most 15 reads are outstanding. The Data Out plan queue holds 8 chunks
+       beside the one in the row pick.
+     - minor
+     - None yet. A queue of 9 or 10 chunks reaches 16 reads, but the first
+       read of a new grant then waits behind reads in flight and
+       ``perf_write_latency_busy`` misses its target (207 cycles against
+       175). Listed in the README's known issues.
+     - ``axi_reads_full`` (known issue)
