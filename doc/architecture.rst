@@ -276,10 +276,10 @@ The length checks compare against both the forwarded row and the read row,
 and the forward flag picks the result. The flag loads the whole row, so it is
 kept out of the compares.
 
-In the whole-design run (``make synth``) the four failing endpoints are grant
-counters of the receive parser (``u_tags.count_q``), reached from the
+In one whole-design run (``make synth``) four grant counters of the receive
+parser (``u_tags.count_q``) failed by up to 25.6 ps, reached from the
 registered RTT flag (``rtt_q``) through the grant push, which fans out to
-every tag.
+every tag. The run of the release RTL meets the clock on these paths.
 
 Retire rule
 -----------

@@ -493,6 +493,7 @@ RTL of the commit above     ``tur``      840    34       test passed, X check fa
 RTL of the commit above     ``read_96k`` 13,242 73       test passed, X check failed
 Later RTL, W last bit reset ``tur``      840    36       passed
 Later RTL, W last bit reset ``read_96k`` 13,242 210      passed
+Release 1.0 RTL             ``tur``      840    24       passed
 =========================== ============ ====== ======== ===========================
 
 On the first netlist ``axi_req_o.w.last`` was unknown from reset until the
@@ -500,6 +501,9 @@ first W beat (343 of 830 cycles after reset in ``tur``), because the DMA's two W
 output slots had no reset. Every other control output was known. The last two
 rows are a netlist of later RTL in which the slots keep ``last`` in reset
 flip-flops, and both tests pass there with no unknown control output.
+The last row is the netlist of the release's ``make synth`` run, in which all
+46 control outputs were unknown before the first reset and known on all 830
+cycles after it.
 
 Layout by unit
 ~~~~~~~~~~~~~~
@@ -508,132 +512,72 @@ The whole design is far over 40,000 cells, and at the small configuration it
 still has 117,059, so we lay out the units one by one. ``make pnr`` takes each
 of the nine units through its own synthesis, layout and the equivalence check
 of its routed netlist, all from ``syn/config.mk`` and ``syn/constraints.sdc``,
-and prints the table below from the reports of each unit. Every unit runs even
-if an earlier one fails. ``make pnr-unit UNIT=rx`` does the same for one unit.
-A unit passes when the router leaves every net routed with no DRC or antenna
-violation, setup and hold slack are non-negative at the slow (WC) and fast
-(BC) corners, and the routed netlist is proved equal to the unit's RTL. Every
-port has its own minimum and maximum delay from the constraints.
+and prints the table below from the reports of each unit
+(``make pnr-table``). Every unit runs even if an earlier one fails.
+``make pnr-unit UNIT=rx`` does the same for one unit. A unit passes when the
+router leaves every net routed with no DRC or antenna violation, setup and
+hold slack are non-negative at the slow (WC) and fast (BC) corners, and the
+routed netlist is proved equal to the unit's RTL. Every port has its own
+minimum and maximum delay from the constraints.
 
-These settings were added to ``syn/config.mk`` for the unit layouts:
+Settings in ``syn/config.mk`` for the unit layouts:
 
 - A unit laid out alone brings all of its internal ports to the die edge.
   ``mo_sqf`` has 4,562 of them, more than pins on every second track can take
   at 40% utilization, so pins take every track.
 - The register file macros (``fakeregfile_128x64``) bring every signal pin out
-  in one M4 column on a vertical edge, beside the macro's own M4 straps. Where
-  an M5 track crossed that column, the first layout of ``mo_rx`` left 338 DRC
-  violations. ``syn/macro_snap.tcl`` runs after macro placement and moves each
-  macro by less than one M5 pitch, so that its pin column lies half way between
-  two tracks. Centring the columns on tracks instead doubled the violations
-  (658).
-- ``mo_rx`` and ``mo_cpl`` get a horizontal macro halo of 8 um in a block of
-  their own (``MACRO_PLACE_HALO = 8 2``), against 2 um for the other units.
-  The placer keeps that distance on the pin side only. The reason is below.
+  in one M4 column on a vertical edge, beside the macro's own M4 straps.
+  ``syn/macro_snap.tcl`` runs after macro placement and moves each macro by
+  less than one M5 pitch, so that its pin column lies half way between two
+  tracks. Where an M5 track crossed the column, the first layout of ``mo_rx``
+  left 338 DRC violations.
+- ``mo_rx`` and ``mo_cpl`` get a horizontal macro halo of 8 um. With the
+  common 2 um halo the placer left a pin column 2.5 um from the next macro, a
+  channel with no cells through which every pin must leave, and an earlier
+  ``mo_rx`` netlist kept 3 M4 violations there against the macro's strap.
+- ``mo_dma`` has 59 register file macros. Before detailed routing,
+  ``syn/macro_pin_keepout.tcl`` blocks V4 on the first M5 track inside each
+  pin column, because vias there landed on M4 between the macro's power
+  straps and left 14 violations, two of them shorts. Its hold repair also ends
+  10 ps above zero (``HOLD_SLACK_MARGIN``), because the routed wires to the
+  macro data pins took up to 3.4 ps of the slack that repair had left at the
+  fast corner.
 - The flow's metrics keep only the worse of the two corners, so the hook
   ``syn/corner_slack.tcl`` writes the setup and hold slack of each corner after
-  the final report. It changes nothing in the layout, and every unit below was
-  laid out with it.
+  the final report. It changes nothing in the layout.
 
-The table is the output of one ``make pnr JOBS=2 EQUIV_THREADS=2`` run on the
-RTL of the commit "Update the write latency and fill figures from the final
-run". The units ran one after the other with 2 threads each, on the shared
-8-core machine at a load average of 8 to 15. Cells are those of the unit's
-synthesis. Cells placed counts every standard cell of the final layout, taps,
-tie cells and buffers included, and fillers left out. Layout is the wall time
-of the flow alone.
+The table is the output of ``make pnr-table`` after one ``make pnr-unit`` run
+of every unit on the release RTL, nine runs side by side with 1 or 2 threads
+each on the shared 8-core machine, so the layout times are long. Slacks are
+in picoseconds. Cells are those of the unit's synthesis, and placed cells
+count every standard cell of the final layout, taps, tie cells and buffers
+included, and fillers left out. The ``mo_dma`` row is read from the log and
+the corner report of its run, because a second attempt wrote over its layout
+folder.
 
-=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
-Unit        Cells   Cells placed Macros  Setup WC (ps) Setup BC (ps) Hold WC (ps) Hold BC (ps) DRC Antenna Unrouted nets Routed netlist Layout (s) Result
-=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
-``mo_regs`` 40,115  59,126       0       415.6         521.7         51.4         14.9         0   0       0             equivalent     422        pass
-``mo_cpl``  30,925  42,119       4       337.2         494.8         60.4         15.9         0   0       0             equivalent     273        pass
-``mo_sqf``  25,895  33,619       0       439.8         847.1         45.0         18.3         0   0       0             equivalent     194        pass
-``mo_tag``  10,496  15,488       3       405.7         550.8         22.1         7.9          0   0       0             equivalent     104        pass
-``mo_tx``   4,478   6,179        0       353.9         489.9         8.4          20.6         0   0       0             equivalent     91         pass
-``mo_rx``   17,821  22,514       2       427.3         878.6         44.6         14.7         0   0       0             equivalent     178        pass
-``mo_dma``  59,034  missing      missing missing       missing       missing      missing      14  0       0             equivalent     962        FAIL
-``mo_rtt``  25,038  32,057       1       248.1         517.7         42.2         14.2         0   0       0             equivalent     152        pass
-``mo_tm``   114,123 142,714      0       35.6          528.6         40.6         11.5         0   0       0             equivalent     572        pass
-=========== ======= ============ ======= ============= ============= ============ ============ === ======= ============= ============== ========== ======
+=========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
+Unit        Cells   Placed  Macros Setup WC Setup BC Hold WC Hold BC DRC Antenna Unrouted Routed netlist Layout (s) Result
+=========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
+``mo_regs`` 39,769  58,263  0      307.0    469.3    50.7    15.0    0   0       0        equivalent     1,026      pass
+``mo_cpl``  30,925  42,119  4      337.2    494.8    60.4    15.9    0   0       0        equivalent     955        pass
+``mo_sqf``  25,895  33,619  0      439.8    847.1    45.0    18.3    0   0       0        equivalent     920        pass
+``mo_tag``  10,496  15,488  3      405.7    550.8    22.1    7.9     0   0       0        equivalent     465        pass
+``mo_tx``   4,478   6,179   0      353.9    489.9    8.4     20.6    0   0       0        equivalent     410        pass
+``mo_rx``   17,821  22,514  2      427.3    878.6    44.6    14.7    0   0       0        equivalent     867        pass
+``mo_dma``  61,504  104,245 59     -23.3    369.4    11.9    4.7     0   0       0        equivalent     1,391      FAIL
+``mo_rtt``  25,865  33,326  1      196.4    484.6    37.4    12.6    0   0       0        equivalent     902        pass
+``mo_tm``   115,906 145,334 0      17.9     529.9    44.9    11.6    0   0       0        equivalent     1,421      pass
+=========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
 
-Eight of the nine units pass, ``mo_rx`` and ``mo_cpl`` among them. The whole
-run took 3,491 s. ``mo_tm`` passes with 35.6 ps of setup slack at WC, the least
-of any unit.
-
-``mo_dma`` fails. The run had no settings of its own for it, and the router
-left 14 violations after 6 rounds (6 metal spacing, 4 end of line, 2 shorts and
-1 end-of-line keep-out on M4, and 1 cut spacing on V4), all at the pin columns
-of two of its 56 ``fakeregfile_128x64`` macros. Extraction refuses the shorts,
-so the flow stops before its final timing report and the row has no slack and
-no count of placed cells. Its routed netlist is still proved equivalent.
-
-Pin channels of the register files
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-With the 2 um halo, the placer put the pin column of a register file 2.5 to 2.7
-um from the next macro. The rows stop 2 um from each macro, so this channel
-holds no cells, and every pin of the column must leave through it. The 3
-violations that ``mo_rx`` kept in the earlier run (2 metal spacing and 1 end of
-line, on M4) lay in such a channel, where a wire into a pin came within spacing
-of the macro's VSS strap and its M4 obstruction. We synthesized the RTL of that
-run again and laid out its netlist with the 2 um and with the 8 um halo, using
-the flow of ``make layout`` on a copy of ``syn/config.mk``. The current
-netlists of ``mo_rx`` and ``mo_cpl`` were laid out both ways too. These runs
-used 1 or 2 threads at the same load.
-
-========================================= ====== ============================ ===================== ==========
-Netlist                                   Halo   Pin channel                  DRC (iterations)      Layout (s)
-========================================= ====== ============================ ===================== ==========
-``mo_rx``, earlier RTL (17,866 cells)     2 um   2.5 um, one column           3 (21)                768
-``mo_rx``, earlier RTL                    8 um   21.4 um, two columns facing  0 (5)                 153
-``mo_rx``, current RTL (17,821 cells)     2 um   2.7 um, one column           0 (7)                 174
-``mo_rx``, current RTL                    8 um   16.8 um, two columns facing  0 (6)                 147
-``mo_cpl``, current RTL (30,925 cells)    2 um   2.7 and 4.9 um               0 (6)                 249
-``mo_cpl``, current RTL                   8 um   16.0 um, two columns facing  0 (5)                 272
-========================================= ====== ============================ ===================== ==========
-
-The earlier netlist reproduces the failure exactly, with the same 3
-violations and the same 22,438 cells placed, and the 8 um halo clears it. The
-current netlists route clean either way, so for them the wider halo is margin
-rather than a fix. The last iteration that the router reported for ``mo_cpl``
-had 279 violations with 2 um and 1 with 8 um, before its final repair cleared
-both. We keep the wider halo for both units because they carry the same
-macros.
-
-``mo_dma`` and ``mo_tm`` were laid out at full size from the RTL of the commit
-"Update the write latency and fill figures from the final run", by
-``make synth-unit``, ``make pnr`` and ``make equiv-routed`` in turn, with
-``JOBS`` at 3 for ``mo_dma`` and 2 for ``mo_tm``. That RTL synthesizes to more
-cells than the netlists of the equivalence table. Because ``make pnr`` prints
-the worse of the two corners, we read the worst slack of each corner by hand
-with ``report_checks -corner`` on the final layout and its extracted
-parasitics. ``drt::check_drc`` on both final DEF files found no violation.
-
-=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
-Unit        Cells   Cells placed Macros Setup WC (ps) Setup BC (ps) Hold WC (ps) Hold BC (ps) DRC Antenna Nets routed Layout (s) Routed netlist
-=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
-``mo_dma``  59,034  101,213      59     12.6          368.4         9.6          **-3.4**     0   0       101,967     512        equivalent
-``mo_tm``   114,123 142,714      0      35.6          528.6         40.6         11.5         0   0       139,602     582        equivalent
-=========== ======= ============ ====== ============= ============= ============ ============ === ======= =========== ========== ==============
-
-``mo_tm`` passes with the common settings. ``mo_dma`` fails hold at the fast
-corner on 5 endpoints, the ``wdata_in`` pins of one macro
-(``u_list/u_state_ram``, bank 1, column 0), each driven through one inverter
-from ``u_list/work_left_q[4]``, ``[5]``, ``[7]``, ``[12]`` or
-``u_list/work_addr_q[40]``. Hold repair before routing left a worst hold slack
-of 0.009 ps, and the routed wires took the rest. The first run of ``mo_dma`` left 14 router
-violations at the pin columns of two of its 59 macros, where vias on the first
-M5 track inside the column landed on M4 between the macro's power straps, and
-extraction refused the two shorts among them. For ``mo_dma`` alone,
-``syn/macro_pin_keepout.tcl`` now blocks V4 on that track before detailed
-routing, and the second run above routed with no violation.
-
-A third run of ``mo_dma`` sets ``HOLD_SLACK_MARGIN`` to 10 ps for that unit
-alone, so that hold repair before routing leaves room for the routed wires.
-It passes: worst setup slack 36.2 ps and worst hold slack 2.6 ps over both
-corners, no router DRC or antenna violation, all 101,618 nets routed, and the
-routed netlist is equivalent to the RTL (53 s).
+Eight units pass. ``mo_dma`` routes cleanly and its routed netlist is
+equivalent, but setup at WC fails by 23.3 ps on 6 endpoints, all from the
+allocation input (``alloc_i``) through the tag decode to the list wait bits
+(``u_list/wait_q``) that hold a tag's busy bit from allocation to its first
+list read. The input carries the chip-level budget of 30% of the period. A
+second attempt with a 5 ps hold margin gave -29.5 ps. The same unit passed
+on the RTL before the wait bits were added, with worst setup slack 36.2 ps
+and worst hold slack 2.6 ps. ``mo_tm`` passes with 17.9 ps of setup slack at
+WC, the least of the passing units.
 
 Not run
 ~~~~~~~
@@ -641,4 +585,6 @@ Not run
 - The whole engine at the small configuration (117,059 cells) was synthesized
   and proved equivalent, but not laid out.
 - The whole-design netlist of ``make synth`` has not been proved equivalent.
-  The per-unit netlists that were proved come from separate runs of synthesis.
+  It passes the gate-level test above.
+- ``make equiv-units`` was not run again on the release RTL. The routed
+  netlist of every unit was proved equal to its RTL by ``make pnr``.
