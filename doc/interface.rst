@@ -451,7 +451,7 @@ queues at or above the configured number, read as 0 and ignore writes.
      - VERSION
      - RO
      - [15:0] minor, [31:16] major
-     - 0x00010000 (1.0)
+     - 0x00010001 (1.1)
    * - 0x0008
      - CAPS
      - RO

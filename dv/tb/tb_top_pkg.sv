@@ -71,7 +71,7 @@ package tb_top_pkg;
   localparam bit [15:0] QDoorbell = 16'h10;
   localparam bit [15:0] QPointer = 16'h14;
   localparam bit [31:0] IdValue = 32'h4D4F_5546;
-  localparam bit [31:0] VersionValue = 32'h0001_0000;
+  localparam bit [31:0] VersionValue = 32'h0001_0001;
 
   typedef enum int {PlanGood, PlanCheck, PlanBusy, PlanReject} plan_e;
 

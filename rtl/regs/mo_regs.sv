@@ -53,7 +53,7 @@ module mo_regs
 
   // IDENTITY
   localparam word_t IdValue = 32'h4D4F_5546;
-  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t VersionValue = 32'h0001_0001;
   localparam word_t CapsValue = {8'(Cfg.NumGrants), 8'(NumQueues), 16'(NumTags)};
 
   // ADDRESS MAP

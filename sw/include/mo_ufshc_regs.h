@@ -24,7 +24,7 @@
 #define MO_REG_TM_TIMEOUT   0x0048u
 
 #define MO_ID_VALUE         0x4D4F5546u
-#define MO_VERSION_VALUE    0x00010000u
+#define MO_VERSION_VALUE    0x00010001u
 
 /* CAPS */
 #define MO_CAPS_TAGS_SHIFT    0
