@@ -173,7 +173,7 @@ def summarize(outdir, top, path_count):
             lines.append("  none")
         for path in paths[:counts[group]]:
             lines.append(f"  {path['slack']:9.1f} {path['depth']:3d}  {path['start']} -> {path['end']}")
-    return lines
+    return lines, worst, failing
 
 
 def main():
@@ -181,15 +181,20 @@ def main():
     parser.add_argument("outdir", type=Path)
     parser.add_argument("--top", required=True)
     parser.add_argument("--paths", type=int, default=10)
+    parser.add_argument("--require-met", action="store_true",
+                        help="fail unless every endpoint meets the clock")
     args = parser.parse_args()
     try:
-        lines = summarize(args.outdir, args.top, args.paths)
+        lines, worst, failing = summarize(args.outdir, args.top, args.paths)
     except ReportError as error:
         print(f"error: synthesis reports in {args.outdir}: {error}")
         return 1
     text = "\n".join(lines) + "\n"
     (args.outdir / "summary.txt").write_text(text)
     sys.stdout.write(text)
+    if args.require_met and (failing > 0 or worst < 0):
+        print(f"error: {args.top} misses the clock: worst slack {worst:.1f} ps, {failing} failing endpoints")
+        return 1
     return 0
 
 

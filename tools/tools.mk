@@ -60,7 +60,8 @@ SYNTH_SDC := syn/constraints.sdc
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_THREADS ?= $(JOBS)
 
-# $(call synth_run,TOP,FILELIST,KEPT MODULES): one run into $(SYNTH_DIR)/TOP, then the report check.
+# $(call synth_run,TOP,FILELIST,KEPT MODULES[,REPORT CHECK OPTIONS]): one run into
+# $(SYNTH_DIR)/TOP, then the report check.
 define synth_run
 	@for lib in $(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS); do \
 	  [ -f "$$lib" ] || { echo "error: Liberty file $$lib is missing"; exit 1; }; done
@@ -70,7 +71,7 @@ define synth_run
 	  SYNTH_KEEP="$(3)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(SYNTH_DIR)/$(1)/stages \
 	  gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(SYNTH_DIR)/$(1) > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/$(1)/synth.log; echo "error: synthesis of $(1) failed"; exit 1; }
-	@$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/$(1) --top $(1)
+	@$(PYTHON) tools/synth_summary.py $(SYNTH_DIR)/$(1) --top $(1) $(4)
 endef
 
 .PHONY: synth-unit synth-small
