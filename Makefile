@@ -5,6 +5,8 @@ SHELL := bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+# OpenROAD-flow-scripts, which holds the ASAP7 platform
+FLOW_HOME ?= /opt/orfs/flow
 
 # FILE LISTS
 UNITS := regs cpl sqf tag tx rx dma rtt tm
@@ -76,13 +78,13 @@ include tools/tools.mk
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 
 .PHONY: ci lint lint-verilator lint-slang check-filelist filelist elab test test-build \
-  test-build-units run model synth check-tools clean
+  test-build-units run model synth synth-check check-tools clean
 
 # CI
 # The checks run side by side in one set of JOBS slots. The coverage run of the
 # unit and top-level lists is also their test run here, so the plain benches are
 # not built, and test-sim runs the rest of what make test runs.
-CI_CHECKS := coverage test-sim formal mutants lint elab
+CI_CHECKS := coverage test-sim formal mutants synth-check lint elab
 
 ci:
 	@$(MAKE) --no-print-directory $(sub_jobs) --output-sync=target $(CI_CHECKS)
@@ -157,6 +159,10 @@ $(BUILD)/.dir:
 # SYNTHESIS
 synth: check-filelist
 	$(call synth_run,mo_ufshc,$(RTL_FILELIST),$(SYNTH_UNITS))
+
+# The same run, failing on any endpoint that misses the clock
+synth-check: check-filelist
+	$(call synth_run,mo_ufshc,$(RTL_FILELIST),$(SYNTH_UNITS),--require-met)
 
 # COVERAGE
 # The top-level testbench and the unit benches are built again with line and
