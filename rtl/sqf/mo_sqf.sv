@@ -59,6 +59,10 @@ module mo_sqf
   logic         [                31:0] addr_low_q;
   logic                                addr_carry_q;
   logic         [                31:0] addr_high_q;
+  logic         [                15:0] addr_high_low_q;  // lower half of the high word plus one
+  logic                                addr_high_wrap_q;  // that half wrapped to zero
+  logic         [                16:0] high_low_plus1;
+  logic         [                31:0] high_plus1;
   logic         [PrefetchIdxWidth-1:0] addr_slot_q;
   logic         [       OffsetWidth:0] offset_sum;
   logic         [    32-OffsetWidth:0] middle_plus1;
@@ -125,7 +129,9 @@ module mo_sqf
   // ADDRESS
   // The 64-bit add is split at bit 32, with the carry registered between the halves.
   // In the lower half only the bits that the index reaches are added, and their
-  // carry selects the bits above them or those bits plus one.
+  // carry selects the bits above them or those bits plus one. The high word plus
+  // one is built in two 16-bit steps across the same two stages, so that the
+  // carry only selects.
   always_ff @(posedge clk_i) begin
     if (pick) begin
       read_slot_q <= reserve_slot;
@@ -135,6 +141,7 @@ module mo_sqf
   assign offset_sum   = {1'b0, read_base[OffsetWidth-1:0]} + (OffsetWidth + 1)'({read_index, IndexShift'(0)});
   assign middle_plus1 = {1'b0, read_base[31:OffsetWidth]} + 1'b1;
   assign middle       = offset_sum[OffsetWidth] ? middle_plus1[31-OffsetWidth:0] : read_base[31:OffsetWidth];
+  assign high_low_plus1 = {1'b0, read_base[47:32]} + 17'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,14 +153,17 @@ module mo_sqf
 
   always_ff @(posedge clk_i) begin
     if (read_valid) begin
-      addr_low_q   <= {middle, offset_sum[OffsetWidth-1:0]};
+      addr_low_q <= {middle, offset_sum[OffsetWidth-1:0]};
       addr_carry_q <= offset_sum[OffsetWidth] && middle_plus1[32-OffsetWidth];
-      addr_high_q  <= read_base[AddrWidth-1:32];
-      addr_slot_q  <= read_slot_q;
+      addr_high_q <= read_base[AddrWidth-1:32];
+      addr_high_low_q <= high_low_plus1[15:0];
+      addr_high_wrap_q <= high_low_plus1[16];
+      addr_slot_q <= read_slot_q;
     end
   end
 
-  assign req_push.addr = {addr_high_q + 32'(addr_carry_q), addr_low_q};
+  assign high_plus1 = {addr_high_q[31:16] + 16'(addr_high_wrap_q), addr_high_low_q};
+  assign req_push.addr = {addr_carry_q ? high_plus1 : addr_high_q, addr_low_q};
   assign req_push.slot = addr_slot_q;
 
   // REQUEST QUEUE

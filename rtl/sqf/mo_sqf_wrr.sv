@@ -26,18 +26,22 @@ module mo_sqf_wrr
   localparam int unsigned PaddedWidth = NumGroups * GroupSize;
 
   qptr_t [  NumQueues-1:0] fetch_head_q;
-  qptr_t [  NumQueues-1:0] head_next1;
-  qptr_t [  NumQueues-1:0] head_next2;
+  qptr_t [  NumQueues-1:0] head_next1_q;  // successor of the fetch head
+  qptr_t [  NumQueues-1:0] head_next2_q;  // successor of head_next1_q
+  qptr_t [  NumQueues-1:0] head_after2;
   logic  [  NumQueues-1:0] work0_q;  // at least one entry past the head
   logic  [  NumQueues-1:0] work1_q;  // at least two
   logic  [  NumQueues-1:0] request;  // without the shared room and enable terms
   logic  [  NumQueues-1:0] turn_hit;
   logic  [  NumQueues-1:0] end_if_granted;
-  logic  [  NumQueues-1:0] end_if_granted_q;
+  logic  [  NumQueues-1:0] grant_next;
+  logic  [   IdxWidth-1:0] next_idx;
+  logic                    grant_ends_q;  // the held grant ends its turn when picked
   logic  [  NumQueues-1:0] weight_single;
   logic  [  NumQueues-1:0] weight_two;
   logic  [  NumQueues-1:0] mask_q;  // queues above the last turn
-  logic  [  NumQueues-1:0] mask_next;
+  logic  [  NumQueues-1:0] mask_above;
+  logic  [  NumQueues-1:0] mask_above_q;  // queues above the held grant
   logic  [PaddedWidth-1:0] both_request;
   logic  [PaddedWidth-1:0] first_in_group;
   logic  [  NumGroups-1:0] group_any;
@@ -59,21 +63,26 @@ module mo_sqf_wrr
   logic                    credit_last_q;
   logic                    same_turn;
   logic  [            7:0] weight_sel;
+  qptr_t                   index_sel;
+  addr_t                   base_sel;
 
   // FETCH HEAD SUCCESSORS
+  // The two heads after the fetch head are kept in registers and move up on a
+  // pick, so the work flags see no add. Only the new second successor is worked
+  // out, with a carry-free test of its wrap.
+  function automatic logic sum_is(input logic [QueueSizeWidth-1:0] a,
+                                  input logic [QueueSizeWidth-1:0] b,
+                                  input logic [QueueSizeWidth-1:0] c);
+    logic [QueueSizeWidth-1:0] carry;
+    carry  = (a & b) | ((a ^ b) & ~c);
+    sum_is = ((a ^ b ^ c) == {carry[QueueSizeWidth-2:0], 1'b0}) && !carry[QueueSizeWidth-1];
+  endfunction
+
   for (genvar n = 0; n < NumQueues; n++) begin : gen_next
-    logic [QueueSizeWidth-1:0] plus1;
-    logic [QueueSizeWidth-1:0] plus2;
-    logic                      wrap1;
-    logic                      wrap2;
+    logic wrap;
 
-    assign plus1 = {1'b0, fetch_head_q[n]} + QueueSizeWidth'(1);
-    assign plus2 = {1'b0, fetch_head_q[n]} + QueueSizeWidth'(2);
-    assign wrap1 = (plus1 == sq_cfg_i[n].size);
-    assign wrap2 = (plus2 == sq_cfg_i[n].size);
-
-    assign head_next1[n] = wrap1 ? '0 : plus1[QueuePtrWidth-1:0];
-    assign head_next2[n] = wrap2 ? '0 : wrap1 ? QueuePtrWidth'(1) : plus2[QueuePtrWidth-1:0];
+    assign wrap = sum_is({1'b0, head_next2_q[n]}, QueueSizeWidth'(1), sq_cfg_i[n].size);
+    assign head_after2[n] = wrap ? '0 : head_next2_q[n] + 1'b1;
   end
 
   // WORK FLAGS
@@ -90,8 +99,8 @@ module mo_sqf_wrr
         logic has2;
 
         has0 = queue_enable_i[n] && (sq_tail_i[n] != fetch_head_q[n]);
-        has1 = has0 && (sq_tail_i[n] != head_next1[n]);
-        has2 = has1 && (sq_tail_i[n] != head_next2[n]);
+        has1 = has0 && (sq_tail_i[n] != head_next1_q[n]);
+        has2 = has1 && (sq_tail_i[n] != head_next2_q[n]);
         if (pick_o && grant_q[n]) begin
           work0_q[n] <= has1;
           work1_q[n] <= has2;
@@ -146,11 +155,9 @@ module mo_sqf_wrr
     if (!rst_ni) begin
       first_in_group_q <= '0;
       group_any_q      <= '0;
-      end_if_granted_q <= '0;
     end else begin
       first_in_group_q <= first_in_group;
       group_any_q      <= group_any;
-      end_if_granted_q <= end_if_granted;
     end
   end
 
@@ -193,11 +200,32 @@ module mo_sqf_wrr
     end
   end
 
-  // The pointer moves past the picked queue when its turn ends, and stays while
-  // the queue still has credit, so that the same queue wins again.
+  // TURN END AND MASK AHEAD
+  // The turn end and the mask that follows it are worked out for the grant that
+  // will be held next cycle, so a pick only enables the mask. The pointer moves
+  // past the picked queue when its turn ends, and stays while the queue still has
+  // credit, so that the same queue wins again.
+  assign grant_next = grant_valid_q ? grant_q : grant;
+
   always_comb begin
+    next_idx = '0;
     for (int unsigned n = 0; n < NumQueues; n++) begin
-      mask_next[n] = (IdxWidth'(n) > grant_idx);
+      if (grant_next[n]) begin
+        next_idx = next_idx | IdxWidth'(n);
+      end
+    end
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      mask_above[n] = (IdxWidth'(n) > next_idx);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_ends_q <= 1'b0;
+      mask_above_q <= ~NumQueues'(1);
+    end else begin
+      grant_ends_q <= (end_if_granted & grant_next) != '0;
+      mask_above_q <= mask_above;
     end
   end
 
@@ -205,7 +233,7 @@ module mo_sqf_wrr
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (turn_end) begin
-      mask_q <= mask_next;
+      mask_q <= mask_above_q;
     end
   end
 
@@ -227,7 +255,7 @@ module mo_sqf_wrr
 
   assign credit_left = credit_q - 8'd1;
   assign same_turn   = (turn_hit & grant_q) != '0;
-  assign turn_end    = pick_o && ((end_if_granted_q & grant_q) != '0);
+  assign turn_end    = pick_o && grant_ends_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,12 +275,20 @@ module mo_sqf_wrr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_head_q <= '0;
+      head_next1_q <= {NumQueues{QueuePtrWidth'(1)}};
+      head_next2_q <= {NumQueues{QueuePtrWidth'(2)}};
     end else begin
       for (int unsigned n = 0; n < NumQueues; n++) begin
         if (!queue_enable_i[n]) begin
           fetch_head_q[n] <= '0;
+          head_next1_q[n] <= (sq_cfg_i[n].size == QueueSizeWidth'(1)) ? '0 : QueuePtrWidth'(1);
+          head_next2_q[n] <= (sq_cfg_i[n].size == QueueSizeWidth'(2)) ? '0
+                           : (sq_cfg_i[n].size == QueueSizeWidth'(1)) ? QueuePtrWidth'(1)
+                           : QueuePtrWidth'(2);
         end else if (pick_o && grant_q[n]) begin
-          fetch_head_q[n] <= head_next1[n];
+          fetch_head_q[n] <= head_next1_q[n];
+          head_next1_q[n] <= head_next2_q[n];
+          head_next2_q[n] <= head_after2[n];
         end
       end
     end
@@ -267,19 +303,20 @@ module mo_sqf_wrr
     end
   end
 
-  // The address follows the held grant and is read only after a pick, which keeps
-  // the pick off its enable.
-  always_ff @(posedge clk_i) begin
-    if (grant_valid_q) begin
-      read_index_o <= '0;
-      read_base_o  <= '0;
-      for (int unsigned n = 0; n < NumQueues; n++) begin
-        if (grant_q[n]) begin
-          read_index_o <= fetch_head_q[n];
-          read_base_o  <= sq_cfg_i[n].base;
-        end
-      end
+  // The address follows the held grant in every cycle and is read only after a
+  // pick, so the grant is an AND-OR select with no enable behind it.
+  always_comb begin
+    index_sel = '0;
+    base_sel  = '0;
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      index_sel = index_sel | ({QueuePtrWidth{grant_q[n]}} & fetch_head_q[n]);
+      base_sel  = base_sel | ({AddrWidth{grant_q[n]}} & sq_cfg_i[n].base);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_index_o <= index_sel;
+    read_base_o  <= base_sel;
   end
 
   // ASSERTIONS
@@ -328,7 +365,40 @@ module mo_sqf_wrr
 
   grant_reference_a :
   assert property (!grant_valid_q && !read_valid_o |-> grant == ref_grant);
+  logic [NumQueues-1:0] ref_end_if_granted_q;
+  logic [NumQueues-1:0] ref_mask_next;
+
+  always_ff @(posedge clk_i) begin
+    ref_end_if_granted_q <= end_if_granted;
+  end
+
+  always_comb begin
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      ref_mask_next[n] = (IdxWidth'(n) > grant_idx);
+    end
+  end
+
+  turn_end_reference_a :
+  assert property (grant_valid_q |-> grant_ends_q == ((ref_end_if_granted_q & grant_q) != '0));
+  mask_reference_a :
+  assert property (grant_valid_q |-> mask_above_q == ref_mask_next);
+
   for (genvar n = 0; n < NumQueues; n++) begin : gen_head_a
+    logic  [QueueSizeWidth-1:0] ref_plus1;
+    logic  [QueueSizeWidth-1:0] ref_plus2;
+    qptr_t                      ref_next1;
+    qptr_t                      ref_next2;
+
+    assign ref_plus1 = {1'b0, fetch_head_q[n]} + QueueSizeWidth'(1);
+    assign ref_plus2 = {1'b0, fetch_head_q[n]} + QueueSizeWidth'(2);
+    assign ref_next1 = (ref_plus1 == sq_cfg_i[n].size) ? '0 : ref_plus1[QueuePtrWidth-1:0];
+    assign ref_next2 = (ref_plus2 == sq_cfg_i[n].size) ? '0
+                     : (ref_plus1 == sq_cfg_i[n].size) ? QueuePtrWidth'(1)
+                     : ref_plus2[QueuePtrWidth-1:0];
+
+    head_successors_a :
+    assert property (queue_enable_i[n] |-> head_next1_q[n] == ref_next1
+                     && head_next2_q[n] == ref_next2);
     head_in_range_a :
     assert property (queue_enable_i[n] |-> {1'b0, fetch_head_q[n]} < sq_cfg_i[n].size);
     head_zero_a :
