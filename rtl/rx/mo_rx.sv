@@ -68,8 +68,6 @@ module mo_rx
   localparam int unsigned GrantCountWidth = $clog2(Cfg.GrantsPerTag + 1);
 
   typedef logic [GrantCountWidth-1:0] grant_count_t;
-  typedef logic [$clog2(BeatDepth+1)-1:0] beat_count_t;
-  typedef logic [$clog2(CmdDepth+1)-1:0] cmd_count_t;
   typedef logic [$clog2(GrantDepth+1)-1:0] grant_fill_t;
   typedef logic [$clog2(OutDepth+1)-1:0] out_count_t;
 
@@ -83,25 +81,17 @@ module mo_rx
   logic check_ready;
 
   // BUFFERS
-  logic beat_valid;
-  logic beat_ready;
   logic beat_in_ready;
-  rx_beat_t beat;
   logic cmd_push;
   logic cmd_in_ready;
   rx_cmd_t cmd_in;
-  logic cmd_valid;
-  logic cmd_ready;
-  rx_cmd_t cmd;
   logic grant_push;
   logic grant_in_ready;
   grant_t grant_in;
-  // The beat buffer is sized for the check latency, and decisions push in their
-  // own cycle against ready, so no fill level steers anything.
+  // Decisions push in their own cycle against ready, so no fill level steers anything.
   // verilator lint_off UNUSEDSIGNAL
-  beat_count_t beat_count;
-  cmd_count_t cmd_count;
   grant_fill_t grant_fill;
+  out_count_t hdr_count;
   out_count_t out_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -191,39 +181,6 @@ module mo_rx
   );
 
   // BUFFERS
-  // Beats wait here while their header is checked, about four cycles behind the tap.
-  mo_fifo #(
-      .data_t(rx_beat_t),
-      .Depth (BeatDepth)
-  ) u_beat_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (tap_fire),
-      .in_ready_o (beat_in_ready),
-      .in_data_i  (tap_beat),
-      .out_valid_o(beat_valid),
-      .out_ready_i(beat_ready),
-      .out_data_o (beat),
-      .count_o    (beat_count)
-  );
-
-  mo_fifo #(
-      .data_t(rx_cmd_t),
-      .Depth (CmdDepth)
-  ) u_cmd_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (cmd_push),
-      .in_ready_o (cmd_in_ready),
-      .in_data_i  (cmd_in),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_ready),
-      .out_data_o (cmd),
-      .count_o    (cmd_count)
-  );
-
   mo_fifo #(
       .data_t(grant_t),
       .Depth (GrantDepth)
@@ -262,15 +219,19 @@ module mo_rx
   );
 
   // ROUTING
-  mo_rx_route u_route (
+  // Beats wait in the route while their header is checked, about four cycles behind the tap.
+  mo_rx_route #(
+      .CmdDepth (CmdDepth),
+      .BeatDepth(BeatDepth)
+  ) u_route (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_ready_o     (cmd_ready),
-      .cmd_i           (cmd),
-      .beat_valid_i    (beat_valid),
-      .beat_ready_o    (beat_ready),
-      .beat_i          (beat),
+      .cmd_push_i      (cmd_push),
+      .cmd_space_o     (cmd_in_ready),
+      .cmd_in_i        (cmd_in),
+      .beat_push_i     (tap_fire),
+      .beat_space_o    (beat_in_ready),
+      .beat_in_i       (tap_beat),
       .hdr_valid_o     (hdr_push),
       .hdr_ready_i     (hdr_in_ready),
       .hdr_o           (hdr_in),
@@ -288,21 +249,25 @@ module mo_rx
       .err_o           (route_err_ev)
   );
 
-  mo_skid #(
-      .data_t(din_hdr_t)
+  // Both slices are two-entry FIFOs rather than skid slices, because the spare
+  // entry is written in every cycle. The late push then reaches no data, and the
+  // DMA's late ready loads only the output.
+  mo_fifo #(
+      .data_t(din_hdr_t),
+      .Depth (OutDepth)
   ) u_hdr_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
       .in_valid_i (hdr_push),
       .in_ready_o (hdr_in_ready),
       .in_data_i  (hdr_in),
       .out_valid_o(din_hdr_valid_o),
       .out_ready_i(din_hdr_ready_i),
-      .out_data_o (din_hdr_o)
+      .out_data_o (din_hdr_o),
+      .count_o    (hdr_count)
   );
 
-  // A two-entry FIFO rather than a skid slice, because its spare entry is
-  // written from registers and the DMA's late ready then loads only the output.
   mo_fifo #(
       .data_t(link_beat_t),
       .Depth (OutDepth)

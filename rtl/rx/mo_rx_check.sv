@@ -54,6 +54,9 @@ module mo_rx_check
   // Recovery marks the tags answered by a task management result two cycles
   // after the event, and the event leaves one cycle after the packet is done.
   localparam logic [1:0] TmSettle = 2'd3;
+  // Beat counts are added and counted in two halves, so no carry runs the full width in one cycle.
+  localparam int unsigned SegLowWidth = 16;
+  localparam int unsigned RemHighWidth = BeatCountWidth - SegLowWidth;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
   typedef logic [XferLenWidth-1:0] xfer_len_t;
@@ -104,6 +107,8 @@ module mo_rx_check
   logic                           seg_zero_q;
   logic                           seg_big_q;
   logic                           count_zero_q;
+  logic      [     SegLowWidth:0] seg_low_q;  // low half of the segment beats, with its carry
+  logic      [     SegLowWidth:0] total_low_q;  // the same plus the header beats
   logic      [BeatCountWidth-1:0] seg_beats_q;
   logic      [BeatCountWidth-1:0] total_beats_q;
 
@@ -129,6 +134,7 @@ module mo_rx_check
 
   // Body length
   logic      [BeatCountWidth-1:0] body_rem_q;
+  logic                           rem_low_zero_q;  // low half of body_rem_q is zero
   logic                           body_fire;
   logic                           body_bad;
   logic                           first_bad;
@@ -144,6 +150,7 @@ module mo_rx_check
   rx_row_t                        alloc_row;
   rx_row_t                        fwd_row_q;
   logic                           fwd_valid_q;
+  logic                           fwd_pick_q;  // copy of fwd_valid_q for the length compares
   logic                           load_q;
   logic                           rd_req;
   logic                           rd_fire;
@@ -241,10 +248,10 @@ module mo_rx_check
   // of the compare. The forward flag picks between compares against the
   // forwarded row and the read row in the same way.
   assign check_len = rtt_q ? in_hdr.word3 : seg_len_q;
-  assign count_fits = fwd_valid_q ? (in_hdr.word3[XferLenWidth-1:0] <= fwd_row_q.remaining)
-                                  : (in_hdr.word3[XferLenWidth-1:0] <= ram_q.remaining);
-  assign seg_fits = fwd_valid_q ? (seg_len_q[XferLenWidth-1:0] <= fwd_row_q.remaining)
-                                : (seg_len_q[XferLenWidth-1:0] <= ram_q.remaining);
+  assign count_fits = fwd_pick_q ? (in_hdr.word3[XferLenWidth-1:0] <= fwd_row_q.remaining)
+                                 : (in_hdr.word3[XferLenWidth-1:0] <= ram_q.remaining);
+  assign seg_fits = fwd_pick_q ? (seg_len_q[XferLenWidth-1:0] <= fwd_row_q.remaining)
+                               : (seg_len_q[XferLenWidth-1:0] <= ram_q.remaining);
   assign type_known = (in_hdr.reserved0 == '0) && (in_hdr.upiu_type inside {
       UpiuDataIn, UpiuRtt, UpiuResponse, UpiuQueryResp, UpiuNopIn, UpiuReject, UpiuTmResp});
 
@@ -298,6 +305,8 @@ module mo_rx_check
       seg_zero_q    <= 1'b0;
       seg_big_q     <= 1'b0;
       count_zero_q  <= 1'b0;
+      seg_low_q     <= '0;
+      total_low_q   <= '0;
       seg_beats_q   <= '0;
       total_beats_q <= '0;
       reject_tm_q   <= 1'b0;
@@ -308,18 +317,31 @@ module mo_rx_check
       case (hdr_beat_q)
         2'd1: begin
           seg_len_q <= in_hdr.seg_len;
-          resp_len_q <= LenWidth'(HeaderBytes) + in_hdr.seg_len;
+          // Only an answer with a short segment is handed over, so its length
+          // is added at the short width.
+          resp_len_q <= LenWidth'((AnswerSegWidth + 1)'(in_hdr.seg_len[AnswerSegWidth-1:0])
+                                  + (AnswerSegWidth + 1)'(HeaderBytes));
           word1_q <= in_hdr.word1;
           seg_zero_q <= (in_hdr.seg_len == '0);
           seg_big_q <= (in_hdr.seg_len[LenWidth-1:AnswerSegWidth] != '0);
-          seg_beats_q <= BeatCountWidth'(in_hdr.seg_len[LenWidth-1:3])
-                         + BeatCountWidth'(|in_hdr.seg_len[2:0]);
+          seg_low_q <= (SegLowWidth + 1)'(in_hdr.seg_len[SegLowWidth+2:3])
+                       + (SegLowWidth + 1)'(|in_hdr.seg_len[2:0]);
+          total_low_q <= (SegLowWidth + 1)'(in_hdr.seg_len[SegLowWidth+2:3])
+                         + (SegLowWidth + 1)'(|in_hdr.seg_len[2:0])
+                         + (SegLowWidth + 1)'(HeaderBeats);
         end
         2'd2: begin
           word2_q <= in_hdr.word2;
           word3_q <= in_hdr.word3;
           count_zero_q <= (in_hdr.word3 == '0);
-          total_beats_q <= seg_beats_q + BeatCountWidth'(HeaderBeats);
+          seg_beats_q <= {
+            RemHighWidth'(seg_len_q[LenWidth-1:SegLowWidth+3]) + RemHighWidth'(seg_low_q[SegLowWidth]),
+            seg_low_q[SegLowWidth-1:0]
+          };
+          total_beats_q <= {
+            RemHighWidth'(seg_len_q[LenWidth-1:SegLowWidth+3]) + RemHighWidth'(total_low_q[SegLowWidth]),
+            total_low_q[SegLowWidth-1:0]
+          };
           reject_tm_q <= reject_q && (in_hdr.word2[7:0] == 8'(UpiuTmReq));
           len_q <= check_len[XferLenWidth-1:0];
           off_match_q <= (in_hdr.word2 == LenWidth'(row.next_offset));
@@ -502,14 +524,20 @@ module mo_rx_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      body_rem_q  <= '0;
-      bad_seen_q  <= 1'b0;
-      pkt_claim_q <= 1'b0;
+      body_rem_q     <= '0;
+      rem_low_zero_q <= 1'b1;
+      bad_seen_q     <= 1'b0;
+      pkt_claim_q    <= 1'b0;
     end else begin
       if (beat_fire_i && in_header && hdr_beat_q == LastHdrBeat) begin
-        body_rem_q <= seg_beats_q;
+        body_rem_q     <= seg_beats_q;
+        rem_low_zero_q <= (seg_beats_q[SegLowWidth-1:0] == '0);
       end else if (body_fire && body_rem_q != '0) begin
-        body_rem_q <= body_rem_q - 1'b1;
+        body_rem_q <= {
+          body_rem_q[BeatCountWidth-1:SegLowWidth] - RemHighWidth'(rem_low_zero_q),
+          body_rem_q[SegLowWidth-1:0] - 1'b1
+        };
+        rem_low_zero_q <= (body_rem_q[SegLowWidth-1:0] == SegLowWidth'(1));
       end
 
       if (body_fire && beat_i.last) begin
@@ -638,15 +666,19 @@ module mo_rx_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fwd_valid_q <= 1'b0;
+      fwd_pick_q  <= 1'b0;
       stale_q     <= 1'b0;
     end else if (rd_fire) begin
       fwd_valid_q <= wr_hit_rd;
+      fwd_pick_q  <= wr_hit_rd;
       stale_q     <= 1'b0;
     end else if (beat_fire_i && hdr_beat0) begin
       fwd_valid_q <= 1'b0;
+      fwd_pick_q  <= 1'b0;
       stale_q     <= 1'b0;
     end else if (wr_hit_tag) begin
       fwd_valid_q <= 1'b1;
+      fwd_pick_q  <= 1'b1;
       if (in_header && (hdr_beat_q == LastHdrBeat || (hdr_beat_q == 2'd2 && beat_fire_i))) begin
         stale_q <= 1'b1;
       end
@@ -673,6 +705,15 @@ module mo_rx_check
   assert property (hold_valid_q |-> !wb_valid_q && !alloc_valid_i);
   wb_operands_a :
   assert property (wb_valid_q |-> $stable(row_q) && $stable(len_q));
+  fwd_copy_a :
+  assert property (fwd_pick_q == fwd_valid_q);
+  rem_low_zero_a :
+  assert property (rem_low_zero_q == (body_rem_q[SegLowWidth-1:0] == '0));
+  beats_split_a :
+  assert property (in_header && hdr_beat_q == LastHdrBeat |->
+                   seg_beats_q == BeatCountWidth'(seg_len_q[LenWidth-1:3])
+                                  + BeatCountWidth'(|seg_len_q[2:0])
+                   && total_beats_q == seg_beats_q + BeatCountWidth'(HeaderBeats));
   alloc_ready_a :
   assert property (alloc_valid_i |-> alloc_ready_o);
   trigger_space_a :

@@ -2,19 +2,22 @@
 module mo_rx_route
   import mo_pkg::*;
   import mo_rx_pkg::*;
-(
+#(
+    parameter int unsigned CmdDepth  = 4,
+    parameter int unsigned BeatDepth = 8
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // Packet decisions
-    input  logic    cmd_valid_i,
-    output logic    cmd_ready_o,
-    input  rx_cmd_t cmd_i,
+    input  logic    cmd_push_i,
+    output logic    cmd_space_o,
+    input  rx_cmd_t cmd_in_i,
 
-    // Buffered beats
-    input  logic     beat_valid_i,
-    output logic     beat_ready_o,
-    input  rx_beat_t beat_i,
+    // Beats from the tap
+    input  logic     beat_push_i,
+    output logic     beat_space_o,
+    input  rx_beat_t beat_in_i,
 
     // DMA channels
     output logic       hdr_valid_o,
@@ -39,66 +42,145 @@ module mo_rx_route
   localparam logic [2:0] PayloadBeat = 3'(HeaderBeats);
   localparam logic [LinkKeepWidth-1:0] FullKeep = '1;
   localparam logic [1:0] AnswerGap = 2'd3;
+  localparam int unsigned CountLowWidth = BeatCountWidth / 2;
+  localparam int unsigned CountHighWidth = BeatCountWidth - CountLowWidth;
+  localparam logic [CountLowWidth-1:0] LowBeforeFull = {{(CountLowWidth - 1) {1'b1}}, 1'b0};
 
   // PACKET STATE
-  logic                         busy_q;
-  logic                         pad_q;
-  logic    [BeatCountWidth-1:0] beats_plus_one_q;  // beats taken plus one
-  logic    [BeatCountWidth-1:0] beats_plus_two_q;  // beats taken plus two
-  logic                         rem_last_q;  // one beat left
-  logic                         rem_zero_q;  // every expected beat seen
-  logic    [               2:0] hdr_beat_q;
+  logic busy_q;
+  logic pad_q;
+  logic [BeatCountWidth-1:0] beats_plus_one_q;  // beats taken plus one
+  logic [BeatCountWidth-1:0] beats_plus_two_q;  // beats taken plus two
+  logic two_low_full_q;  // low half of beats_plus_two_q all ones
+  logic [BeatCountWidth-1:0] two_step;
+  logic two_step_full;
+  logic rem_last_q;  // one beat left
+  logic rem_zero_q;  // every expected beat seen
+  logic [2:0] hdr_beat_q;
 
-  logic                         first;
-  logic                         last_seen;
-  logic                         zero_seen;
-  logic                         last_cur;
-  logic                         zero_cur;
-  logic    [               2:0] hdr_beat_cur;
-  logic                         route;
-  logic                         hdr_push;
-  logic                         early;
-  logic                         ending_answer;
-  logic                         ending_tm;
-  logic                         go;
-  logic                         pad_go;
-  logic                         start_pad;
-  logic                         done;
-  logic                         malformed;
-  logic                         cut_data;
-  logic                         push_last;
+  logic first;
+  logic last_seen;
+  logic zero_seen;
+  logic last_cur;
+  logic zero_cur;
+  logic [2:0] hdr_beat_cur;
+  logic route;
+  logic hdr_push;
+  logic early;
+  logic ending_answer;
+  logic ending_tm;
+  logic go;
+  logic pad_go;
+  logic start_pad;
+  logic done;
+  logic malformed;
+  logic cut_data;
+  logic push_last;
 
   // ANSWER RELEASE
-  logic                         ans_hold_q;
-  answer_t                      ans_q;
-  logic    [               1:0] ans_wait_q;  // last beats ahead of the answer in the output slice
-  logic    [               1:0] lasts_q;  // last beats in the output slice
-  logic    [               1:0] lasts_next;
-  logic    [               1:0] gap_q;
-  logic                         ans_load;
-  logic                         fire;
+  logic ans_hold_q;
+  answer_t ans_q;
+  logic [1:0] ans_wait_q;  // last beats ahead of the answer in the output slice
+  logic [1:0] lasts_q;  // last beats in the output slice
+  logic [1:0] lasts_next;
+  logic [1:0] gap_q;
+  logic ans_load;
+  logic fire;
 
   assign first = !busy_q;
 
+  // SLOTS
+  localparam int unsigned CmdPtrWidth = $clog2(CmdDepth);
+  localparam int unsigned BeatPtrWidth = $clog2(BeatDepth);
+  rx_cmd_t cmd_slot_q[CmdDepth];
+  logic [CmdPtrWidth-1:0] cmd_wr_q;
+  logic [CmdPtrWidth-1:0] cmd_rd_q;
+  logic [CmdPtrWidth:0] cmd_count_q;
+  logic cmd_valid;
+  logic cmd_pop;
+  rx_cmd_t cmd;
+  rx_beat_t beat_slot_q[BeatDepth];
+  logic [BeatPtrWidth-1:0] beat_wr_q;
+  logic [BeatPtrWidth-1:0] beat_rd_q;
+  logic [BeatPtrWidth:0] beat_count_q;
+  logic beat_valid;
+  logic beat_pop;
+  rx_beat_t beat;
+
+  // Commands and beats are read straight from their slots by registered
+  // pointers, so the late packet step moves only pointers and counts and never
+  // enables the wide data. The free slot takes the input in every cycle, pushed
+  // or not, so the push reaches no data either.
+  assign cmd_space_o  = (cmd_count_q != (CmdPtrWidth + 1)'(CmdDepth));
+  assign cmd_valid    = (cmd_count_q != '0);
+  assign cmd          = cmd_slot_q[cmd_rd_q];
+  assign beat_space_o = (beat_count_q != (BeatPtrWidth + 1)'(BeatDepth));
+  assign beat_valid   = (beat_count_q != '0);
+  assign beat         = beat_slot_q[beat_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wr_q     <= '0;
+      cmd_rd_q     <= '0;
+      cmd_count_q  <= '0;
+      beat_wr_q    <= '0;
+      beat_rd_q    <= '0;
+      beat_count_q <= '0;
+    end else begin
+      if (cmd_push_i) begin
+        cmd_wr_q <= cmd_wr_q + 1'b1;
+      end
+      if (cmd_pop) begin
+        cmd_rd_q <= cmd_rd_q + 1'b1;
+      end
+      if (cmd_push_i && !cmd_pop) begin
+        cmd_count_q <= cmd_count_q + 1'b1;
+      end else if (cmd_pop && !cmd_push_i) begin
+        cmd_count_q <= cmd_count_q - 1'b1;
+      end
+
+      if (beat_push_i) begin
+        beat_wr_q <= beat_wr_q + 1'b1;
+      end
+      if (beat_pop) begin
+        beat_rd_q <= beat_rd_q + 1'b1;
+      end
+      if (beat_push_i && !beat_pop) begin
+        beat_count_q <= beat_count_q + 1'b1;
+      end else if (beat_pop && !beat_push_i) begin
+        beat_count_q <= beat_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_space_o) begin
+      cmd_slot_q[cmd_wr_q] <= cmd_in_i;
+    end
+    if (beat_space_o) begin
+      beat_slot_q[beat_wr_q] <= beat_in_i;
+    end
+  end
+
   // The beats are counted up and compared with the total, so no subtraction
   // from the command waits behind the first-beat select.
-  assign last_seen = beats_plus_two_q == cmd_i.total_beats;
-  assign zero_seen = beats_plus_one_q == cmd_i.total_beats;
+  assign last_seen = beats_plus_two_q == cmd.total_beats;
+  assign zero_seen = beats_plus_one_q == cmd.total_beats;
   assign last_cur = !first && rem_last_q;
   assign zero_cur = !first && rem_zero_q;
   assign hdr_beat_cur = first ? '0 : hdr_beat_q;
 
-  assign route = !zero_cur && (cmd_i.route == RouteRespBuf
-                               || (cmd_i.route == RouteData && hdr_beat_cur == PayloadBeat));
-  assign hdr_push = first && (cmd_i.route != RouteDrop);
-  assign early = beat_i.last && !last_cur && !zero_cur && cmd_i.check_len;
-  assign ending_answer = beat_i.last && cmd_i.answer;
-  assign ending_tm = beat_i.last && cmd_i.tm;
+  assign route = !zero_cur && (cmd.route == RouteRespBuf
+                               || (cmd.route == RouteData && hdr_beat_cur == PayloadBeat));
+  assign hdr_push = first && (cmd.route != RouteDrop);
+  assign early = beat.last && !last_cur && !zero_cur && cmd.check_len;
+  assign ending_answer = beat.last && cmd.answer;
+  assign ending_tm = beat.last && cmd.tm;
 
   // An answer packet may not end while the previous answer is still held. A
   // task management answer waits for it as well, because recovery must see the
   // answers of one tag in link order.
-  assign go = !pad_q && cmd_valid_i && beat_valid_i
+  assign go = !pad_q && cmd_valid && beat_valid
            && (!hdr_push || hdr_ready_i)
            && (!route || out_ready_i)
            && !((ending_answer || ending_tm) && ans_hold_q);
@@ -106,46 +188,57 @@ module mo_rx_route
 
   // An answer cut short is finished with zero beats, so the response buffer gets
   // its full length. A Data In cut short ends its hand-over at the beat it ended on.
-  assign start_pad = go && early && (cmd_i.route == RouteRespBuf);
-  assign cut_data = early && (cmd_i.route == RouteData);
-  assign done = (go && beat_i.last && !start_pad) || (pad_go && rem_last_q);
-  assign malformed = pad_q || (cmd_i.check_len && (early || zero_cur));
+  assign start_pad = go && early && (cmd.route == RouteRespBuf);
+  assign cut_data = early && (cmd.route == RouteData);
+  assign done = (go && beat.last && !start_pad) || (pad_go && rem_last_q);
+  assign malformed = pad_q || (cmd.check_len && (early || zero_cur));
 
-  assign beat_ready_o = go;
-  assign cmd_ready_o = done;
+  assign beat_pop = go;
+  assign cmd_pop = done;
 
   // OUTPUTS TO THE DMA
   assign hdr_valid_o = go && hdr_push;
-  assign hdr_o = cmd_i.din_hdr;
+  assign hdr_o = cmd.din_hdr;
   assign out_valid_o = (go && route) || pad_go;
-  assign out_o.data = pad_q ? '0 : beat_i.data;
+  assign out_o.data = pad_q ? '0 : beat.data;
   assign out_o.last = pad_q ? rem_last_q : (last_cur || cut_data);
-  assign out_o.keep = (pad_q ? rem_last_q : last_cur) ? cmd_i.tail_keep : FullKeep;
+  assign out_o.keep = (pad_q ? rem_last_q : last_cur) ? cmd.tail_keep : FullKeep;
   assign push_last = out_valid_o && out_ready_i && out_o.last;
 
   // BEAT COUNT
+  // The count steps in two halves, with the carry into the upper half taken
+  // from a flag of the lower half, so no carry runs the full width in one cycle.
+  assign two_step = {
+    beats_plus_two_q[BeatCountWidth-1:CountLowWidth] + CountHighWidth'(two_low_full_q),
+    beats_plus_two_q[CountLowWidth-1:0] + 1'b1
+  };
+  assign two_step_full = (beats_plus_two_q[CountLowWidth-1:0] == LowBeforeFull);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q           <= 1'b0;
       pad_q            <= 1'b0;
       beats_plus_one_q <= BeatCountWidth'(1);
       beats_plus_two_q <= BeatCountWidth'(2);
+      two_low_full_q   <= 1'b0;
       rem_last_q       <= 1'b0;
       rem_zero_q       <= 1'b0;
       hdr_beat_q       <= '0;
     end else if (go) begin
-      busy_q     <= !beat_i.last || start_pad;
+      busy_q     <= !beat.last || start_pad;
       pad_q      <= start_pad;
       hdr_beat_q <= (hdr_beat_cur == PayloadBeat) ? PayloadBeat : hdr_beat_cur + 1'b1;
       if (!zero_cur) begin
-        beats_plus_one_q    <= first ? BeatCountWidth'(2) : beats_plus_two_q;
-        beats_plus_two_q    <= first ? BeatCountWidth'(3) : beats_plus_two_q + 1'b1;
-        rem_last_q <= first ? (cmd_i.total_beats == BeatCountWidth'(2)) : last_seen;
-        rem_zero_q <= first ? (cmd_i.total_beats == BeatCountWidth'(1)) : zero_seen;
+        beats_plus_one_q <= first ? BeatCountWidth'(2) : beats_plus_two_q;
+        beats_plus_two_q <= first ? BeatCountWidth'(3) : two_step;
+        two_low_full_q <= first ? 1'b0 : two_step_full;
+        rem_last_q <= first ? (cmd.total_beats == BeatCountWidth'(2)) : last_seen;
+        rem_zero_q <= first ? (cmd.total_beats == BeatCountWidth'(1)) : zero_seen;
       end
     end else if (pad_go) begin
-      beats_plus_one_q    <= beats_plus_two_q;
-      beats_plus_two_q    <= beats_plus_two_q + 1'b1;
+      beats_plus_one_q <= beats_plus_two_q;
+      beats_plus_two_q <= two_step;
+      two_low_full_q <= two_step_full;
       rem_last_q <= last_seen;
       rem_zero_q <= rem_last_q;
       if (rem_last_q) begin
@@ -157,7 +250,7 @@ module mo_rx_route
 
   // ANSWER RELEASE
   // An answer waits until the last beat of its response buffer hand-over has been taken.
-  assign ans_load = done && cmd_i.answer && !malformed;
+  assign ans_load = done && cmd.answer && !malformed;
   assign fire = ans_hold_q && (ans_wait_q == '0) && (gap_q == '0);
   assign lasts_next = lasts_q + 2'(push_last) - 2'(out_last_taken_i);
 
@@ -188,9 +281,11 @@ module mo_rx_route
     end
   end
 
+  // The record is taken in every cycle no answer is held, so the late load
+  // reaches only the hold flag.
   always_ff @(posedge clk_i) begin
-    if (ans_load) begin
-      ans_q <= cmd_i.answer_rec;
+    if (!ans_hold_q) begin
+      ans_q <= cmd.answer_rec;
     end
   end
 
@@ -198,22 +293,22 @@ module mo_rx_route
   assign answer_o = ans_q;
 
   // TASK MANAGEMENT
-  assign tm_resp_valid_o = done && cmd_i.tm && !malformed;
-  assign tm_resp_o = cmd_i.tm_rec;
-  assign tm_done_o = done && cmd_i.tm;
+  assign tm_resp_valid_o = done && cmd.tm && !malformed;
+  assign tm_resp_o = cmd.tm_rec;
+  assign tm_done_o = done && cmd.tm;
 
   // ERRORS
   // Every packet reports at its own end, so the error log follows packet order.
   // Framing is checked ahead of the header checks, so a body that ends early or
   // runs long replaces the code they decided. A task management answer names a
   // slot, so its framing error goes to the log alone.
-  assign late_o = done && cmd_i.late;
-  assign err_valid_o = done && (malformed || cmd_i.err_code != ErrNone);
+  assign late_o = done && cmd.late;
+  assign err_valid_o = done && (malformed || cmd.err_code != ErrNone);
   assign err_o = '{
-          code: malformed ? ErrRxMalformed : cmd_i.err_code,
-          tag_valid: malformed ? !cmd_i.tm : cmd_i.err_on_tag,
-          tag: cmd_i.tag,
-          info: 16'(cmd_i.type_byte)
+          code: malformed ? ErrRxMalformed : cmd.err_code,
+          tag_valid: malformed ? !cmd.tm : cmd.err_on_tag,
+          tag: cmd.tag,
+          info: 16'(cmd.type_byte)
       };
 
   // ASSERTIONS
@@ -221,23 +316,37 @@ module mo_rx_route
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); pad_routed_a :
-  assert property (pad_q |-> cmd_valid_i && cmd_i.route == RouteRespBuf);
+  assert property (pad_q |-> cmd_valid && cmd.route == RouteRespBuf);
   pad_payload_a :
   assert property (start_pad |-> route);
   cut_payload_a :
   assert property (go && cut_data |-> route);
   next_step_a :
   assert property (beats_plus_two_q == beats_plus_one_q + 1'b1);
+  low_full_a :
+  assert property (two_low_full_q == (beats_plus_two_q[CountLowWidth-1:0] == '1));
+  cmd_push_room_a :
+  assert property (cmd_push_i |-> cmd_space_o);
+  beat_push_room_a :
+  assert property (beat_push_i |-> beat_space_o);
+  cmd_pop_valid_a :
+  assert property (cmd_pop |-> cmd_valid);
+  beat_pop_valid_a :
+  assert property (beat_pop |-> beat_valid);
+  cmd_stable_a :
+  assert property (cmd_valid && !cmd_pop |=> cmd_valid && $stable(cmd));
+  beat_stable_a :
+  assert property (beat_valid && !beat_pop |=> beat_valid && $stable(beat));
   header_error_unchecked_a :
-  assert property (done && cmd_i.check_len |-> !cmd_i.late
-                   && !(cmd_i.err_code inside {ErrRxMalformed, ErrRxUnknownType}));
+  assert property (done && cmd.check_len |-> !cmd.late
+                   && !(cmd.err_code inside {ErrRxMalformed, ErrRxUnknownType}));
   framing_first_a :
   assert property (err_valid_o && malformed |-> err_o.code == ErrRxMalformed
-                   && err_o.tag_valid == !cmd_i.tm);
+                   && err_o.tag_valid == !cmd.tm);
   tm_quiet_a :
-  assert property (done && cmd_i.tm |-> !cmd_i.late && !cmd_i.answer && cmd_i.route == RouteDrop);
+  assert property (done && cmd.tm |-> !cmd.late && !cmd.answer && cmd.route == RouteDrop);
   checked_length_a :
-  assert property (go && first && cmd_i.check_len |-> cmd_i.total_beats >= 4);
+  assert property (go && first && cmd.check_len |-> cmd.total_beats >= 4);
   load_free_a :
   assert property (ans_load |-> !ans_hold_q);
   tm_after_answer_a :

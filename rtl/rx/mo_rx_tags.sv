@@ -30,17 +30,52 @@ module mo_rx_tags
   logic [NumTags-1:0][GrantCountWidth-1:0] count_q;
   logic [NumTags-1:0]                      claimed_q;
 
+  // EVENT REGISTERS
+  // Grants issued and claim changes reach the tags a cycle after the decision,
+  // so the decision never waits in front of a per-tag decode. The next header of
+  // a tag is decided at least four cycles on, and a grant cannot finish before
+  // the cycle after it is issued, so nothing reads the late count.
+  logic                                    up_q;
+  tag_t                                    up_tag_q;
+  logic                                    claim_q;
+  tag_t                                    claim_tag_q;
+  logic                                    release_q;
+  tag_t                                    release_tag_q;
+  logic                                    unclaim_q;
+  tag_t                                    unclaim_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q      <= 1'b0;
+      claim_q   <= 1'b0;
+      release_q <= 1'b0;
+      unclaim_q <= 1'b0;
+    end else begin
+      up_q      <= grant_up_i;
+      claim_q   <= claim_i;
+      release_q <= release_i;
+      unclaim_q <= unclaim_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    up_tag_q      <= grant_up_tag_i;
+    claim_tag_q   <= claim_tag_i;
+    release_tag_q <= release_tag_i;
+    unclaim_tag_q <= unclaim_tag_i;
+  end
+
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
     logic up;
     logic down;
     logic set;
     logic clear;
 
-    assign up = grant_up_i && (grant_up_tag_i == TagWidth'(t));
+    assign up = up_q && (up_tag_q == TagWidth'(t));
     assign down = grant_down_i && (grant_down_tag_i == TagWidth'(t));
-    assign set = claim_i && (claim_tag_i == TagWidth'(t));
-    assign clear = (release_i && (release_tag_i == TagWidth'(t)))
-                || (unclaim_i && (unclaim_tag_i == TagWidth'(t)));
+    assign set = claim_q && (claim_tag_q == TagWidth'(t));
+    assign clear = (release_q && (release_tag_q == TagWidth'(t)))
+                || (unclaim_q && (unclaim_tag_q == TagWidth'(t)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
