@@ -17,13 +17,20 @@
   // Every read takes 1,000 cycles. The Data Out reads of four writes keep
   // their share of the read IDs busy, while a stream of small reads on six
   // other queues keeps descriptor and list reads waiting for the rest.
+  // Memory ar_ready stays high, so an AR offered with 16 reads open would be
+  // taken at once. A held seventeenth read therefore shows at the port as an
+  // AR that follows within a few cycles of the last beat that leaves 15 open.
   task axi_reads_full();
     localparam int unsigned Latency = 1000;
     localparam int unsigned ReadLimit = 16;
     localparam int unsigned ReadQueues = 6;
     localparam int unsigned ReadsPerQueue = 40;
+    localparam int unsigned WriteBlocks = 4;
+    localparam int unsigned ReadBytes = 512;
+    bit in_order = $test$plusargs("IN_ORDER");
     tb_perf_monitor monitor;
     tb_cmd writes[$];
+    tb_cmd reads[$];
     int unsigned data_reads = 0;
     int unsigned queue_reads = 0;
     int unsigned other_reads = 0;
@@ -32,6 +39,8 @@
 
     monitor = watch_ports();
     g_cfg.read_latency = Latency;
+    g_cfg.out_of_order = !in_order;
+    g_cfg.interleave = !in_order;
     check_reset_values();
     set_limits(256, 8192, 4);
     host.setup_cq(0, 128, 1'b0);
@@ -42,7 +51,7 @@
     device.first_delay_max = 40;
 
     for (int i = 0; i < 4; i++) begin
-      tb_cmd cmd = host.write10(0, 8'h00, take_lba(4), 4, 32);
+      tb_cmd cmd = host.write10(0, 8'h00, take_lba(WriteBlocks), WriteBlocks, 32);
       writes.push_back(cmd);
       host.submit(cmd);
     end
@@ -56,7 +65,8 @@
         begin
           repeat (1500 + 50 * sq) @(negedge vif.clk);
           for (int i = 0; i < int'(ReadsPerQueue) && monitor.cycles_at_read_limit < 2000; i++) begin
-            tb_cmd cmd = host.new_command(sq, OpRead10, 8'(sq), take_lba(1), 1, DirRead, 512, 0);
+            tb_cmd cmd = host.new_command(sq, OpRead10, 8'(sq), take_lba(1), 1, DirRead, ReadBytes, 0);
+            reads.push_back(cmd);
             host.submit(cmd);
             repeat (rng.range(150, 400)) @(negedge vif.clk);
           end
@@ -91,14 +101,44 @@
       else if (is_queue) queue_reads++;
       else other_reads++;
     end
-    $display("measure axi_reads_full most_reads_open=%0d limit=%0d (%0d Data Out, %0d descriptor and %0d list reads when first reached, at most %0d Data Out and %0d other reads open at once, %0d cycles at the limit, AR offered in %0d of them)",
-             monitor.most_reads_open, ReadLimit, data_reads, queue_reads, other_reads, most_data, most_other,
-             monitor.cycles_at_read_limit, monitor.ar_offered_at_limit);
+    $display("measure axi_reads_full order=%s most_reads_open=%0d limit=%0d (%0d Data Out, %0d descriptor and %0d list reads when first reached, at most %0d Data Out and %0d other reads open at once, %0d cycles at the limit, AR offered in %0d of them, %0d ARs within %0d cycles of a read leaving the limit, shortest %0d)",
+             in_order ? "in" : "out", monitor.most_reads_open, ReadLimit, data_reads, queue_reads, other_reads, most_data, most_other,
+             monitor.cycles_at_read_limit, monitor.ar_offered_at_limit, monitor.refills_at_limit, tb_perf_monitor::RefillWindow,
+             monitor.shortest_refill);
+    $display("measure axi_reads_full order=%s bursts=%0d ar_beats=%0d r_beats=%0d burst_errors=%0d",
+             in_order ? "in" : "out", monitor.bursts_completed, monitor.ar_beats, monitor.r_beats, monitor.burst_errors);
+
+    // Sixteen open, a seventeenth held and never taken
     tb_log::check(monitor.most_reads_open == ReadLimit,
                   $sformatf("axi_reads_full: at most %0d reads outstanding, expected %0d", monitor.most_reads_open, ReadLimit));
     tb_log::check(monitor.ar_past_limit == 0,
                   $sformatf("axi_reads_full: %0d reads accepted with %0d already outstanding", monitor.ar_past_limit, ReadLimit));
+    tb_log::check(monitor.cycles_at_read_limit > 0 && monitor.refills_at_limit > 0,
+                  $sformatf("axi_reads_full: %0d cycles with %0d reads open and %0d ARs within %0d cycles of a read leaving the limit, expected some of each",
+                            monitor.cycles_at_read_limit, ReadLimit, monitor.refills_at_limit, tb_perf_monitor::RefillWindow));
+
+    // Every read complete, in order per ID
+    tb_log::check(monitor.burst_errors == 0,
+                  $sformatf("axi_reads_full: %0d R beat errors, first: %s", monitor.burst_errors, monitor.first_burst_error));
+    tb_log::check(monitor.reads_still_open() == 0 && monitor.r_beats == monitor.ar_beats && monitor.bursts_completed > 0,
+                  $sformatf("axi_reads_full: %0d reads still open, %0d R beats for %0d AR beats",
+                            monitor.reads_still_open(), monitor.r_beats, monitor.ar_beats));
+
+    // Nothing lost
+    foreach (writes[i])
+      tb_log::check(writes[i].completed && writes[i].data_out_bytes == WriteBlocks * device.block_bytes,
+                    $sformatf("axi_reads_full: %s sent %0d Data Out bytes, expected %0d", writes[i].describe(),
+                              writes[i].data_out_bytes, WriteBlocks * device.block_bytes));
+    foreach (reads[i])
+      tb_log::check(reads[i].completed && reads[i].read_data.size() == ReadBytes && model.check_image(reads[i]),
+                    $sformatf("axi_reads_full: %s completed %0d with %0d Data In bytes, expected %0d", reads[i].describe(),
+                              reads[i].completed, reads[i].read_data.size(), ReadBytes));
+    tb_log::check(reads.size() > 0 && model.completions == host.submitted,
+                  $sformatf("axi_reads_full: %0d completions for %0d commands, %0d of them reads", model.completions, host.submitted,
+                            reads.size()));
     g_cfg.read_latency = 150;
+    g_cfg.out_of_order = 1'b1;
+    g_cfg.interleave = 1'b1;
     g_perf_monitor = null;
   endtask
 

@@ -70,6 +70,19 @@ class tb_perf_monitor;
   int unsigned ar_past_limit;                // AR handshakes with 16 already open
   longint unsigned open_read_address[16][$]; // by ID, oldest first
   longint unsigned limit_snapshot[$];        // addresses open when the most were first reached
+  localparam int unsigned RefillWindow = 16;
+  longint unsigned limit_release_cycle;      // last beat that took the count from 16 to 15, 0 after the next AR
+  int unsigned refills_at_limit;             // ARs within RefillWindow cycles of such a beat
+  int unsigned shortest_refill;
+
+  // READ BURSTS
+  int unsigned open_read_beats[16][$];       // ARLEN + 1 of each open read, by ID
+  int unsigned read_beat_index[16];          // beats already taken of the oldest read of the ID
+  longint unsigned ar_beats;
+  longint unsigned r_beats;
+  longint unsigned bursts_completed;
+  int unsigned burst_errors;
+  string first_burst_error;
   bit log_ar;
   longint unsigned ar_log[$];
 
@@ -119,8 +132,11 @@ class tb_perf_monitor;
     if (!rst_n) begin
       foreach (read_issued[id]) read_issued[id].delete();
       foreach (open_read_address[id]) open_read_address[id].delete();
+      foreach (open_read_beats[id]) open_read_beats[id].delete();
+      read_beat_index = '{default: 0};
       read_started = '{default: 1'b0};
       reads_open = 0;
+      limit_release_cycle = 0;
       return;
     end
     count_reads(req, rsp);
@@ -163,7 +179,17 @@ class tb_perf_monitor;
     end
     if (req.ar_valid && rsp.ar_ready) begin
       if (reads_open >= ReadLimit) ar_past_limit++;
+      if (limit_release_cycle != 0) begin
+        int unsigned gap = int'(cycle - limit_release_cycle);
+        if (gap <= RefillWindow) begin
+          refills_at_limit++;
+          if (shortest_refill == 0 || gap < shortest_refill) shortest_refill = gap;
+        end
+        limit_release_cycle = 0;
+      end
       reads_open++;
+      ar_beats += 64'(req.ar.len) + 64'd1;
+      open_read_beats[int'(req.ar.id)].push_back(int'(req.ar.len) + 1);
       open_read_address[int'(req.ar.id)].push_back(64'(req.ar.addr));
       if (log_ar) ar_log.push_back(64'(req.ar.addr));
       if (reads_open > most_reads_open) begin
@@ -173,10 +199,51 @@ class tb_perf_monitor;
           for (int i = 0; i < open_read_address[id].size(); i++) limit_snapshot.push_back(open_read_address[id][i]);
       end
     end
-    if (rsp.r_valid && req.r_ready && rsp.r.last) begin
-      reads_open--;
-      void'(open_read_address[int'(rsp.r.id)].pop_front());
+    if (rsp.r_valid && req.r_ready) check_read_beat(rsp.r);
+  endfunction
+
+  // Each R beat belongs to the oldest open read of its ID, carries that
+  // read's bytes and sets RLAST on exactly its ARLEN + 1st beat.
+  local function void check_read_beat(mo_pkg::axi_r_t r);
+    int id = int'(r.id);
+    int unsigned beats;
+    longint unsigned address;
+    bit [127:0] expected;
+    r_beats++;
+    if (open_read_beats[id].size() == 0) begin
+      burst_error($sformatf("R beat of ID %0d with no read of that ID open", id));
+      return;
     end
+    beats = open_read_beats[id][0];
+    address = (open_read_address[id][0] & ~64'hF) + 64'(read_beat_index[id]) * 64'd16;
+    for (int lane = 0; lane < 16; lane++) expected[8*lane +: 8] = g_mem.read8(address + 64'(lane));
+    if (r.resp == 2'b00 && r.data !== expected)
+      burst_error($sformatf("R beat %0d of the read at 0x%0h on ID %0d carries 0x%032h, memory holds 0x%032h at 0x%0h",
+                            read_beat_index[id], open_read_address[id][0], id, r.data, expected, address));
+    read_beat_index[id]++;
+    if (r.last !== (read_beat_index[id] == beats))
+      burst_error($sformatf("RLAST %0d on beat %0d of %0d of the read at 0x%0h on ID %0d", r.last, read_beat_index[id], beats,
+                            open_read_address[id][0], id));
+    if (!r.last && read_beat_index[id] < beats) return;
+
+    // The read closes at RLAST, or at its last beat when RLAST is missing.
+    if (reads_open == ReadLimit) limit_release_cycle = cycle;
+    reads_open--;
+    bursts_completed++;
+    read_beat_index[id] = 0;
+    void'(open_read_address[id].pop_front());
+    void'(open_read_beats[id].pop_front());
+  endfunction
+
+  local function void burst_error(string text);
+    if (burst_errors == 0) first_burst_error = text;
+    burst_errors++;
+  endfunction
+
+  function int unsigned reads_still_open();
+    int unsigned count = 0;
+    foreach (open_read_beats[id]) count += open_read_beats[id].size();
+    return count;
   endfunction
 
   function void sample(bit rst_n, bit rx_valid, bit rx_ready, bit [63:0] rx_data, bit rx_last,
