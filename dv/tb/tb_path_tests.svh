@@ -6,6 +6,7 @@
       "xfer_32mib": xfer_32mib();
       "counter_carry": counter_carry();
       "answer_too_long": answer_too_long();
+      "alloc_reuse_fast": alloc_reuse_fast();
       default: found = 1'b0;
     endcase
   endtask
@@ -304,4 +305,130 @@
     device.push(device.make_answer(cmd_task));
     finish(100000);
     expect_log_empty("an oversized answer");
+  endtask
+
+  // TAGS REUSED AT ONCE
+  // The device answers every command as early as its model allows, and the
+  // memory answers within a few cycles, so each tag retires and the next
+  // descriptor takes a tag in the fewest cycles the engine permits.
+  task alloc_reuse_fast();
+    localparam int unsigned PerLimit = 120;
+    localparam int unsigned SenseBytes = 20;
+    int unsigned limits[$] = '{1, 2, 4};
+    tb_perf_monitor monitor;
+    tb_cmd cmds[$];
+    bit seen_tag[int];
+
+    monitor = watch_ports();
+    monitor.log_tx = 1'b1;
+    monitor.log_rx = 1'b1;
+    check_reset_values();
+    host.setup_cq(0, 64, 1'b0);
+    host.setup_sq(0, 0, 64);
+    host.poll_max = 2;
+    host.max_entry_bytes = 1200;
+    device.first_delay_min = 0;
+    device.first_delay_max = 0;
+    device.packet_gap_max = 0;
+    device.din_segment = 1024;
+    device.grant_sizes = '{1536, 512, 2048};
+    host.start_service();
+
+    foreach (limits[phase]) begin
+      int unsigned reads = 0;
+      int unsigned writes = 0;
+      int unsigned empty = 0;
+      int unsigned checks = 0;
+      int unsigned latency = rng.range(1, 6);
+      int unsigned shortest_gap;
+      int unsigned gaps;
+      int unsigned reused;
+
+      // TAG_LIMIT takes a write only while the engine is disabled and idle.
+      if (phase > 0) regs.write(RegCtrl, 32'h0);
+      set_limits(limits[phase], 512, 4);
+      g_cfg.read_latency = latency;
+      g_cfg.write_latency = latency;
+      device.most_live = 0;
+      monitor.tx_packets.delete();
+      monitor.rx_packets.delete();
+      host.enable();
+
+      for (int i = 0; i < int'(PerLimit); i++) begin
+        tb_cmd cmd;
+        int unsigned pick = i < 4 ? i : rng.range(0, 3);
+        int unsigned response_length = rng.chance(75) ? rng.range(1, HeaderBytes + SenseBytes + 8) : 0;
+        bit [7:0] lun = 8'(rng.range(0, 3));
+        case (pick)
+          0: begin
+            cmd = host.new_command(0, OpRead10, lun, take_lba(1), 1, DirRead, rng.chance(50) ? 4096 : rng.range(1, 4096),
+                                   response_length);
+            reads++;
+          end
+          1: begin
+            cmd = host.new_command(0, OpWrite10, lun, take_lba(1), 1, DirWrite, rng.chance(50) ? 4096 : rng.range(1, 4096),
+                                   response_length);
+            writes++;
+          end
+          2: begin
+            cmd = rng.chance(50) ? host.test_unit_ready(0, lun, response_length) : host.verify10(0, lun, take_lba(2), 2, response_length);
+            empty++;
+          end
+          default: begin
+            // CHECK CONDITION with sense data, after part of the data or none
+            bit write = rng.chance(50);
+            cmd = host.new_command(0, write ? OpWrite10 : OpRead10, lun, take_lba(1), 1, write ? DirWrite : DirRead, 4096,
+                                   HeaderBytes + SenseBytes);
+            cmd.plan = PlanCheck;
+            cmd.partial_bytes = rng.chance(50) ? 0 : rng.range(1, 4096);
+            checks++;
+          end
+        endcase
+        cmds.push_back(cmd);
+        host.submit(cmd, rng.chance(30) || i == int'(PerLimit) - 1);
+      end
+      finish(1_000_000);
+
+      // Answer to the next request UPIU, and tags seen again
+      shortest_gap = 0;
+      gaps = 0;
+      reused = 0;
+      begin
+        longint unsigned last_answer = 0;
+        int unsigned answer_index = 0;
+        foreach (monitor.tx_packets[i]) begin
+          tb_perf_monitor::packet_t packet = monitor.tx_packets[i];
+          if (packet.kind != TypeCommand) continue;
+          while (answer_index < monitor.rx_packets.size() && monitor.rx_packets[answer_index].last_cycle < packet.first_cycle) begin
+            if (monitor.rx_packets[answer_index].kind inside {TypeResponse, TypeReject})
+              last_answer = monitor.rx_packets[answer_index].last_cycle;
+            answer_index++;
+          end
+          if (limits[phase] == 1 && last_answer != 0) begin
+            int unsigned gap = int'(packet.first_cycle - last_answer);
+            if (gaps == 0 || gap < shortest_gap) shortest_gap = gap;
+            gaps++;
+          end
+          if (seen_tag.exists(int'(packet.tag))) reused++;
+          seen_tag[int'(packet.tag)] = 1'b1;
+        end
+      end
+
+      $display("measure alloc_reuse_fast tag_limit=%0d most_live=%0d commands=%0d (%0d reads, %0d writes, %0d without data, %0d CHECK CONDITION), memory latency %0d, %0d Commands on a tag used before, shortest answer to next Command %0d cycles over %0d",
+               limits[phase], device.most_live, PerLimit, reads, writes, empty, checks, latency, reused, shortest_gap, gaps);
+      tb_log::check(device.most_live == limits[phase],
+                    $sformatf("alloc_reuse_fast: %0d tags live at once with TAG_LIMIT %0d", device.most_live, limits[phase]));
+    end
+
+    // Every answer and the sense data of each CHECK CONDITION
+    foreach (cmds[i]) begin
+      tb_log::check(cmds[i].completed, $sformatf("alloc_reuse_fast: %s never completed", cmds[i].describe()));
+      if (cmds[i].plan == PlanCheck)
+        tb_log::check(cmds[i].answer != null && cmds[i].answer.status() == ScsiCheckCondition
+                      && cmds[i].answer.segment_length() == SenseBytes,
+                      $sformatf("alloc_reuse_fast: %s was not answered with CHECK CONDITION and sense data", cmds[i].describe()));
+    end
+    g_cfg.read_latency = 150;
+    g_cfg.write_latency = 150;
+    g_perf_monitor = null;
   endtask
