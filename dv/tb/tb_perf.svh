@@ -209,15 +209,38 @@ class tb_perf extends tb_tests;
              name, order, engine, LatencyMargin, tb_perf_monitor::most(monitor.ar_delays), tb_perf_monitor::most(monitor.header_delays),
              monitor.engine_latencies.size(), monitor.latencies.size());
 
-    tb_log::check(monitor.memory_latency >= MemoryLatency,
+    // The target follows the latency measured at the port, which must be
+    // the model's setting plus the one edge, or the target would drift.
+    tb_log::check(monitor.memory_latency >= MemoryLatency && monitor.memory_latency <= MemoryLatency + 1,
                   $sformatf("%s: memory latency %0d at the AXI port, the model is set to %0d", name, monitor.memory_latency, MemoryLatency));
-    tb_log::check(monitor.latencies.size() > 0, $sformatf("%s: no RTT arrived with the transmit path idle", name));
+    tb_log::check(monitor.latencies.size() >= writes, $sformatf("%s: %0d RTTs arrived with the transmit path idle, expected at least one per write (%0d)",
+                                                              name, monitor.latencies.size(), writes));
+    tb_log::check(monitor.latencies.size() + monitor.busy_samples == device.rtt_packets,
+                  $sformatf("%s: %0d idle and %0d busy RTTs matched to their first Data Out, the device sent %0d", name,
+                            monitor.latencies.size(), monitor.busy_samples, device.rtt_packets));
     tb_log::check(monitor.grants.size() == 0, $sformatf("%s: %0d RTTs never saw their first Data Out", name, monitor.grants.size()));
     tb_log::check(worst <= target, $sformatf("%s: first Data Out %0d cycles after the RTT, target %0d", name, worst, target));
     tb_log::check(monitor.engine_latencies.size() == monitor.latencies.size(),
                   $sformatf("%s: %0d of %0d idle RTTs matched to their Data Out read", name, monitor.engine_latencies.size(), monitor.latencies.size()));
     tb_log::check(engine <= LatencyMargin, $sformatf("%s: engine part of the first Data Out latency %0d cycles, target %0d", name, engine, LatencyMargin));
   endtask
+
+  // Beats of every Data Out UPIU of one write, from the device's grant sizes
+  // and DOUT_SEG
+  function longint unsigned dout_beats_per_write(int unsigned bytes);
+    longint unsigned beats = 0;
+    int unsigned granted = 0;
+    for (int g = 0; granted < bytes; g++) begin
+      int unsigned grant = device.grant_sizes[g % device.grant_sizes.size()];
+      if (grant > bytes - granted) grant = bytes - granted;
+      for (int unsigned offset = 0; offset < grant; offset += device.dout_segment) begin
+        int unsigned length = grant - offset < device.dout_segment ? grant - offset : device.dout_segment;
+        beats += 4 + (length + 7) / 8;
+      end
+      granted += grant;
+    end
+    return beats;
+  endfunction
 
   // WRITE FILL
   task perf_write_fill(string name, int unsigned queues, int unsigned tag_limit);
@@ -244,6 +267,9 @@ class tb_perf extends tb_tests;
              name, order, fill, FillTarget, monitor.dout_beats, monitor.dout_last - monitor.dout_first + 1,
              FillWrites, device.most_live);
     tb_log::check(device.most_live == in_flight, $sformatf("%s: %0d writes in flight, expected %0d", name, device.most_live, in_flight));
+    tb_log::check(monitor.dout_beats == FillWrites * dout_beats_per_write(CommandBlocks * device.block_bytes),
+                  $sformatf("%s: %0d Data Out beats counted, the writes need %0d", name, monitor.dout_beats,
+                            FillWrites * dout_beats_per_write(CommandBlocks * device.block_bytes)));
     tb_log::check(fill >= FillTarget, $sformatf("%s: Data Out filled %.2f%% of transmit cycles, target %.0f%%", name, fill, FillTarget));
   endtask
 endclass
