@@ -105,6 +105,17 @@ Command path tests added later
      - 700 late packets and 700 logged errors
      - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log
        entries first
+   * - ``alloc_reuse_fast``
+     - TAG_LIMIT 1, then 2, then 4, with 120 commands each on one SQ:
+       reads, writes through several odd scatter entries, TEST UNIT READY
+       and VERIFY, and CHECK CONDITION with sense data after part of the
+       data or none. The device sends the first Data In, RTT or Response in
+       the cycle after the Command and memory answers within 6 cycles, so
+       each tag retires and the next descriptor takes one at once
+     - every entry and the memory image, sense data in the response
+       buffer, as many tags live at the device as TAG_LIMIT and never more.
+       The shortest time from an answer to the next Command at TAG_LIMIT 1
+       is printed
 
 Coverage tests
 --------------
@@ -154,11 +165,15 @@ These tests reach cover points that the tests above leave out.
      - no Data Out beat while the link is held, every RTT served, Data Out
        bytes and entries
    * - ``axi_reads_full``
-     - every AXI read takes 1,000 cycles. Four 16 KiB writes keep Data Out
-       reads open while 512-byte reads with short list entries arrive on six
-       more SQs every 150 to 400 cycles
-     - 16 reads outstanding reached, no AR handshake with 16 open, every
-       entry and the memory image
+     - every AXI read takes 1,000 cycles, with out-of-order and in-order
+       returns. Four 16 KiB writes keep Data Out reads open while 512-byte
+       reads with short list entries arrive on six more SQs every 150 to
+       400 cycles
+     - 16 reads outstanding reached, no AR handshake with 16 open, an AR
+       within 16 cycles of a last R beat that left 15 open (the held
+       seventeenth read), ARLEN + 1 beats per read with RLAST on the last
+       and the data of the oldest read of its ID, no read left open, every
+       Data Out byte, every entry and the memory image
 
 Cover points
 ------------
