@@ -414,8 +414,9 @@
         end
       end
 
-      $display("measure alloc_reuse_fast tag_limit=%0d most_live=%0d commands=%0d (%0d reads, %0d writes, %0d without data, %0d CHECK CONDITION), memory latency %0d, %0d Commands on a tag used before, shortest answer to next Command %0d cycles over %0d",
-               limits[phase], device.most_live, PerLimit, reads, writes, empty, checks, latency, reused, shortest_gap, gaps);
+      $display("measure alloc_reuse_fast tag_limit=%0d most_live=%0d commands=%0d (%0d reads, %0d writes, %0d without data, %0d CHECK CONDITION), memory latency %0d, %0d Commands on a tag used before%s",
+               limits[phase], device.most_live, PerLimit, reads, writes, empty, checks, latency, reused,
+               gaps > 0 ? $sformatf(", shortest answer to next Command %0d cycles over %0d", shortest_gap, gaps) : "");
       tb_log::check(device.most_live == limits[phase],
                     $sformatf("alloc_reuse_fast: %0d tags live at once with TAG_LIMIT %0d", device.most_live, limits[phase]));
     end
