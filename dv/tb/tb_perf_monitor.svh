@@ -16,6 +16,13 @@ class tb_perf_monitor;
   } read_t;
 
   typedef struct {
+    longint unsigned address;
+    int unsigned beats;
+    longint unsigned cycle;
+    longint unsigned done_cycle;             // last R beat or the B, 0 while open
+  } access_t;
+
+  typedef struct {
     bit [7:0] kind;
     bit [7:0] tag;
     longint unsigned first_cycle;
@@ -73,6 +80,13 @@ class tb_perf_monitor;
   bit log_ar;
   longint unsigned ar_log[$];
 
+  // EVERY AR AND AW WITH ITS COMPLETION
+  bit log_axi;
+  access_t ar_trace[$];
+  access_t aw_trace[$];
+  local int ar_pending[16][$];               // trace index by ID, oldest first
+  local int aw_pending[16][$];
+
   // GRANT LATENCY
   grant_t grants[$];                         // RTTs whose first Data Out has not left
   longint unsigned open_bytes;               // granted on the link, not yet sent
@@ -121,9 +135,12 @@ class tb_perf_monitor;
       foreach (open_read_address[id]) open_read_address[id].delete();
       read_started = '{default: 1'b0};
       reads_open = 0;
+      foreach (ar_pending[id]) ar_pending[id].delete();
+      foreach (aw_pending[id]) aw_pending[id].delete();
       return;
     end
     count_reads(req, rsp);
+    if (log_axi) trace_axi(req, rsp);
     if (req.aw_valid && rsp.aw_ready && watch_aw_cycle == 0 && req.aw.addr + 64'd256 > watch_low && req.aw.addr < watch_high)
       watch_aw_cycle = cycle;
     if (req.r_ready && rsp.r_valid) begin
@@ -151,6 +168,21 @@ class tb_perf_monitor;
           grants[i].ar_cycle = cycle;
         end
       end
+    end
+  endfunction
+
+  local function void trace_axi(mo_pkg::axi_req_t req, mo_pkg::axi_rsp_t rsp);
+    if (rsp.r_valid && req.r_ready && rsp.r.last && ar_pending[int'(rsp.r.id)].size() > 0)
+      ar_trace[ar_pending[int'(rsp.r.id)].pop_front()].done_cycle = cycle;
+    if (rsp.b_valid && req.b_ready && aw_pending[int'(rsp.b.id)].size() > 0)
+      aw_trace[aw_pending[int'(rsp.b.id)].pop_front()].done_cycle = cycle;
+    if (req.ar_valid && rsp.ar_ready) begin
+      ar_trace.push_back('{address: 64'(req.ar.addr), beats: int'(req.ar.len) + 1, cycle: cycle, done_cycle: 0});
+      ar_pending[int'(req.ar.id)].push_back(ar_trace.size() - 1);
+    end
+    if (req.aw_valid && rsp.aw_ready) begin
+      aw_trace.push_back('{address: 64'(req.aw.addr), beats: int'(req.aw.len) + 1, cycle: cycle, done_cycle: 0});
+      aw_pending[int'(req.aw.id)].push_back(aw_trace.size() - 1);
     end
   endfunction
 

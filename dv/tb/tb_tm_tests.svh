@@ -69,7 +69,11 @@ class tb_tm_tests extends tb_tests;
       "tm_outcomes": tm_outcomes();
       "tm_abort_phases": tm_abort_phases();
       "tm_abort_list_queued": tm_abort_list_queued();
-      default: super.run(name);
+      default: begin
+        bit found;
+        run_recovery(name, found);
+        if (!found) super.run(name);
+      end
     endcase
   endtask
 
@@ -1276,4 +1280,5 @@ class tb_tm_tests extends tb_tests;
   `include "tb_tm_race_tests.svh"
   `include "tb_stress_tests.svh"
   `include "tb_tm_cover_tests.svh"
+  `include "tb_recovery_tests.svh"
 endclass

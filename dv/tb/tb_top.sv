@@ -137,7 +137,8 @@ module tb_top;
     if (name.len() > 5 && name.substr(0, 4) == "perf_") begin
       perf = new(ctl, seed);
       tests = perf;
-    end else if (name.substr(0, 2) == "tm_" || name.substr(0, 3) == "esc_" || (name.len() > 11 && name.substr(0, 10) == "query_write")) begin
+    end else if (name.substr(0, 2) == "tm_" || name.substr(0, 3) == "esc_" || (name.len() > 11 && name.substr(0, 10) == "query_write")
+                 || name == "device_lost_prefetch" || name == "dout_answer_list_refill") begin
       recovery = new(ctl, seed);
       tests = recovery;
     end else begin
