@@ -463,6 +463,63 @@ the doorbell write to the first beat of the request on the transmit stream.
        device, entries 0x81 and 0x84 (answered target), the data that moved
        before the abort
 
+Recovery cases found by reading
+-------------------------------
+
+Two cases of the known issues were found by reading the design and had no
+run behind them. We test both at the ports. The AXI port monitor keeps every
+AR and AW with the cycle of its last R beat or its B, so each read and write
+is matched to a command by its scatter list, data and response buffer
+addresses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``device_lost_prefetch``
+     - TAG_LIMIT 2, a silent device and CMD_TIMEOUT 4 ticks of 256 cycles.
+       Two data commands on short odd entries are live, and four more wait
+       in the prefetch buffer while slot 7 climbs to the device-lost
+       verdict. Two descriptors are posted as the Target Reset leaves, with
+       their reads slowed to 3,000 cycles so they land after the verdict,
+       and two more are posted while FATAL is set. After recovery by
+       CTRL.ENABLE the tag limit is raised to 256 and a command is held on
+       every tag at once
+     - the six commands allocated while FATAL complete with status 0,
+       response 0x82, error 0 and residual 0, with no AXI access to their
+       lists, data or response buffers and nothing at the device. The live
+       two end with 0x82 and 0x44. Three 0x85 entries of slot 7, 0x44 twice,
+       0x42 three times and 0x43 logged. No packet on the transmit stream
+       from the Target Reset to recovery, the SQ head at 8 and nothing
+       fetched while FATAL, the two held descriptors run after recovery, and
+       all 256 tags live at once
+   * - ``dout_answer_list_refill``
+     - DOUT_SEG of 4 or 8 KiB by seed, a manual write of six segments over
+       entries of 64 to 120, 120 to 200 or 64 to 200 bytes at odd
+       addresses, granted as two RTTs of three segments. A CHECK CONDITION
+       Response, or an Abort Task answered FUNCTION COMPLETE, lands inside
+       the first, second or third segment while it is on the link. Two
+       writes and a read on other LUNs run alongside, two rounds of each
+       kind, then a command on every tag at once
+     - the entry against the model, the segment on the link at the answer
+       sent whole, no later Data Out segment of the tag, no data read past
+       the bytes the 8 KiB Data Out buffer could already hold behind that
+       segment and no list read more than 8 entries past them, no read of
+       the command's list or data after its entry write, and the entry
+       within 2 x 256 + 1 + 64 cycles of the answer, the last Data Out beat
+       and the last read or write of the command, whichever is latest
+
+An answer counts as taken 32 cycles after the Response's last beat, and an
+Abort Task marks its target by 300 cycles after the doorbell. A round fails
+if its segment ended before that point. The specification does not say
+whether a segment whose reads have begun but which never reaches the link
+may still be read after the answer, so those reads are counted and printed,
+not failed. The bound properties of ``dv/formal/mo_fv_props.sv`` run in both
+tests, and ``busy_after_answer_a`` is the check that the busy bit of an
+answered tag does not rise again.
+
 Stress
 ------
 

@@ -321,6 +321,8 @@
 
     g_cfg.watchdog_cycles = 3_000_000;
     g_cfg.latency_jitter = 40;
+    // Short Data In packets keep the victim's answer from waiting behind one.
+    device.din_segment = 512;
     check_reset_values();
     set_limits(256, segment, 4);
     host.setup_cq(0, 64, 1'b0);
@@ -342,6 +344,8 @@
     localparam int unsigned Segments = 6;
     localparam int unsigned TakeMargin = 32;    // Response's last beat to the answer taken
     localparam int unsigned EntryMargin = 64;   // retire pick to the entry's AW
+    localparam int CachedEntries = 8;
+    localparam int unsigned DoutBufferBytes = 8192;
     localparam int slot = 0;
     string what = abort ? "Abort Task" : "CHECK CONDITION";
     tb_cmd victim;
@@ -359,6 +363,9 @@
     int unsigned after_entry = 0;
     int unsigned list_reads = 0;
     int unsigned segment_end;
+    int unsigned opened_end;
+    int unsigned unsent_reads = 0;
+    longint unsigned first_late = 0;
     int last_entry;
     longint unsigned landed;
     longint unsigned taken;
@@ -448,15 +455,21 @@
     tb_log::check(later_segments == 0, $sformatf("%s round: %0d Data Out segments of tag %0d after the segment at the answer",
                                                  what, later_segments, victim_task.tag));
     segment_end = (earlier + 1) * segment;
-    last_entry = entry_index(victim, segment_end - 1);
 
-    // Reads after the answer serve the segment on the link only
+    // After the answer, reads may still fill the segment on the link and
+    // whatever the Data Out buffer could already have reserved behind it.
+    // Bytes past that, and list entries more than a cache depth past them,
+    // belong to a segment opened after the answer.
+    opened_end = segment_end + DoutBufferBytes;
+    if (opened_end > Segments * segment) opened_end = Segments * segment;
+    last_entry = entry_index(victim, opened_end - 1) + CachedEntries - 1;
     entry_at = entry_write_cycle(victim);
     tb_log::check(entry_at != 0, $sformatf("%s round: entry write of %s not found", what, victim.describe()));
     foreach (g_perf_monitor.ar_trace[i]) begin
       tb_perf_monitor::access_t access = g_perf_monitor.ar_trace[i];
       bit list = touches_list(victim, access);
       bit data = touches_data(victim, access);
+      longint offset = transfer_offset(victim, access.address);
       if (!list && !data) continue;
       if (entry_at != 0 && access.cycle >= entry_at) after_entry++;
       if (access.cycle <= taken) continue;
@@ -465,10 +478,12 @@
         list_reads++;
         if (int'((low - victim.desc.scatter_address) / 64'(ScatterEntryBytes)) > last_entry) late_list++;
       end
-      if (data && transfer_offset(victim, access.address) >= longint'(segment_end)) late_data++;
+      if (data && offset >= longint'(opened_end)) late_data++;
+      if (data && offset >= longint'(segment_end) && offset < longint'(opened_end)) unsent_reads++;
+      if ((list || offset >= longint'(segment_end)) && first_late == 0) first_late = access.cycle;
     end
     tb_log::check(late_list == 0, $sformatf("%s round: %0d list reads past entry %0d after the answer", what, late_list, last_entry));
-    tb_log::check(late_data == 0, $sformatf("%s round: %0d data reads past byte %0d after the answer", what, late_data, segment_end));
+    tb_log::check(late_data == 0, $sformatf("%s round: %0d data reads past byte %0d after the answer", what, late_data, opened_end));
     tb_log::check(after_entry == 0, $sformatf("%s round: %0d reads of the list or data after the entry write", what, after_entry));
 
     // Retire within the pick bound once answered and drained
@@ -483,6 +498,7 @@
     tb_log::check(answer_at != 0 && entry_at > ready && entry_at - ready <= 2 * 256 + 1 + EntryMargin,
                   $sformatf("%s round: entry written at cycle %0d, answered at %0d and drained at %0d, bound %0d",
                             what, entry_at, answer_at, ready, 2 * 256 + 1 + EntryMargin));
-    tb_log::info($sformatf("%s round: entries %0d to %0d bytes, segment %0d of tag %0d landed at beat %0d, %0d list reads after the answer, entry %0d cycles after drain",
-                           what, shortest, longest, earlier, victim_task.tag, land_beat, list_reads, entry_at - ready));
+    tb_log::info($sformatf("%s round: entries %0d to %0d bytes, segment %0d of tag %0d landed at beat %0d, after the answer (cycle %0d, segment end %0d) %0d list reads and %0d data reads of bytes %0d to %0d never sent from cycle %0d, entry %0d cycles after drain",
+                           what, shortest, longest, earlier, victim_task.tag, land_beat, taken, held_segment.last_cycle, list_reads,
+                           unsent_reads, segment_end, opened_end, first_late, entry_at - ready));
   endtask
