@@ -340,21 +340,21 @@
     finish_tm();
   endtask
 
-  task answer_mid_segment(bit abort, int unsigned segment, int unsigned shortest, int unsigned longest);
+  task answer_mid_segment(bit by_abort, int unsigned segment, int unsigned shortest, int unsigned longest);
     localparam int unsigned Segments = 6;
     localparam int unsigned TakeMargin = 32;    // Response's last beat to the answer taken
     localparam int unsigned EntryMargin = 64;   // retire pick to the entry's AW
     localparam int CachedEntries = 8;
     localparam int unsigned DoutBufferBytes = 8192;
     localparam int slot = 0;
-    string what = abort ? "Abort Task" : "CHECK CONDITION";
+    string what = by_abort ? "Abort Task" : "CHECK CONDITION";
     tb_cmd victim;
     tb_cmd others[$];
     tb_dev_task victim_task;
     int unsigned first_packet = g_perf_monitor.tx_packets.size();
     int unsigned first_rx = g_perf_monitor.rx_packets.size();
     int unsigned in_segment = rng.range(0, 2);
-    int unsigned land_beat = 4 + rng.range(8, abort ? segment / 32 : segment / 16);
+    int unsigned land_beat = 4 + rng.range(8, by_abort ? segment / 32 : segment / 16);
     int streaming = -1;
     int unsigned earlier = 0;
     int unsigned later_segments = 0;
@@ -378,7 +378,7 @@
     victim = short_entry_command(0, DirWrite, 8'h02, Segments * segment, shortest, longest, 64);
     victim.manual = 1'b1;
     victim.any_transfer = 1'b1;
-    if (!abort) begin
+    if (!by_abort) begin
       victim.plan = PlanCheck;
       victim.partial_bytes = 0;
     end
@@ -409,7 +409,7 @@
       return;
     end
 
-    if (abort) begin
+    if (by_abort) begin
       device.tm_policy[slot] = TmAnswerComplete;
       device.tm_named[slot] = victim;
       host.ring_slot_for(slot, TmFunctionAbortTask, victim);
@@ -429,7 +429,7 @@
     end
     wait_completed(victim, 400000);
     foreach (others[i]) wait_completed(others[i], 400000);
-    if (abort) begin
+    if (by_abort) begin
       wait_tm_entries(50000);
       for (int i = int'(first_rx); i < g_perf_monitor.rx_packets.size(); i++)
         if (g_perf_monitor.rx_packets[i].kind == TypeTmResponse && g_perf_monitor.rx_packets[i].first_cycle > landed)
