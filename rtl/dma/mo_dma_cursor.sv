@@ -65,14 +65,15 @@ module mo_dma_cursor
   localparam int unsigned SkipWidth = RespBuf ? LenWidth : 1;  // only Data In requests are cut
 
   typedef struct packed {
-    list_idx_t list_end;  // one past the last entry
+    logic [15:0] list_count;
     logic [1:0] list_start;  // first entry inside the first 64-byte line
     logic [RespWidth-1:0] resp;
   } static_t;
 
   typedef struct packed {
-    logic [SkipWidth-1:0] skip;   // bytes to pass over before the next request
+    logic [SkipWidth-1:0] skip;    // bytes to pass over before the next request
     list_idx_t            index;
+    logic                 at_end;  // index at or past the list end
     addr_t                addr;
     len_t                 left;
   } cursor_t;
@@ -97,7 +98,7 @@ module mo_dma_cursor
   static_t static_rdata;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign static_wdata.list_end   = list_idx_t'(alloc_i.list_addr[5:4]) + list_idx_t'(alloc_i.list_count);
+  assign static_wdata.list_count = alloc_i.list_count;
   assign static_wdata.list_start = alloc_i.list_addr[5:4];
   // RESPONSE BUFFER FIELDS
   addr_t        resp_addr;
@@ -171,15 +172,26 @@ module mo_dma_cursor
   );
 
   // A freshly allocated tag starts at its first entry whatever the table holds.
+  // The flag is set a cycle after the allocation, to keep the allocation tag off
+  // the 256-way decode, and a table write in that cycle wins. The flag is read in
+  // StLoad, a cycle after the request was taken, so every load still sees the
+  // allocations before its own request, as the table read does.
+  logic fresh_set_q;
+  logic [TagIdxWidth-1:0] fresh_set_tag_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q <= '1;
+      fresh_set_q     <= 1'b0;
+      fresh_set_tag_q <= '0;
+      fresh_q         <= '1;
     end else begin
+      fresh_set_q     <= alloc_valid_i;
+      fresh_set_tag_q <= TagIdxWidth'(alloc_i.tag);
+      if (fresh_set_q) begin
+        fresh_q[fresh_set_tag_q] <= 1'b1;
+      end
       if (cursor_wr) begin
         fresh_q[TagIdxWidth'(req_q.tag)] <= 1'b0;
-      end
-      if (alloc_valid_i) begin
-        fresh_q[TagIdxWidth'(alloc_i.tag)] <= 1'b1;
       end
     end
   end
@@ -231,6 +243,9 @@ module mo_dma_cursor
 
   list_idx_t        index_q;
   list_idx_t        end_q;
+  logic             at_end_q;  // index_q at or past end_q
+  list_idx_t        index_next_q;
+  list_idx_t        list_end;
   addr_t            addr_q;
   len_t             left_q;  // bytes left in the current entry
   logic             left_zero_q;
@@ -252,8 +267,13 @@ module mo_dma_cursor
   logic             entry_err_q;
   logic             walk_req_q;  // the request is a background walk
   logic             progress_q;  // the walk has stepped since it was loaded
-  tag_t             dead_tag_q;  // copies of the request tag for the lookups
+  // Copies of the request tag for the three lookups, each a 256-way tree. The
+  // keep stops synthesis from joining them with req_q.
+  (* keep *)
+  tag_t             dead_tag_q;
+  (* keep *)
   tag_t             group_tag_q;
+  (* keep *)
   tag_t             fresh_tag_q;
 
   // Step results, used in StUpdate alone
@@ -303,6 +323,7 @@ module mo_dma_cursor
   assign table_count = count_of(cursor_rdata.left);
   assign skip_count = count_of(LenWidth'(cursor_rdata.skip));
   assign length_count = count_of(req_q.length);
+  assign list_end = list_idx_t'(static_rdata.list_start) + list_idx_t'(static_rdata.list_count);
   assign entry_count = count_of(ent_data_i.len);
 
   // A cut request leaves its unsent bytes to the tag's next request, which passes
@@ -311,12 +332,9 @@ module mo_dma_cursor
   assign need_zero = !walking && req_zero_q;
   assign tag_dead = (RespBuf && req_q.resp) ? resp_dead_i[TagIdxWidth'(dead_tag_q)]
                                              : dead_i[TagIdxWidth'(dead_tag_q)];
-  assign past_end = left_zero_q && (index_q >= end_q);
+  assign past_end = left_zero_q && at_end_q;
   assign list_fault = !tag_dead && past_end && !silent_q && !entry_err_q;
 
-  // The fresh flag is looked up in StLoad from a registered tag, because the
-  // request tag arrives late. Nothing writes the flag of a loading tag in
-  // between, since allocation never meets a request for the same tag.
   assign fresh_hit = fresh_q[TagIdxWidth'(fresh_tag_q)];
   assign group_ready = group_valid_i[TagIdxWidth'(group_tag_q)][index_q[2]];
 
@@ -450,6 +468,7 @@ module mo_dma_cursor
   assign cursor_wr = (state_q == StWrite) && !req_q.resp;
   assign cursor_wdata.skip = deferred_q ? SkipWidth'(defer_q) : '0;
   assign cursor_wdata.index = index_q;
+  assign cursor_wdata.at_end = at_end_q;
   assign cursor_wdata.addr = addr_q;
   assign cursor_wdata.left = left_q;
   assign done_valid_o = (state_q == StWrite) && !walk_req_q;
@@ -491,11 +510,12 @@ module mo_dma_cursor
   assign run_free_next = (drop_ok || chunk_ok) ? StUpdate : run_held_next;
 
   // STEP PRECOMPUTE
-  // These are loaded every cycle and read only in StUpdate, which always
-  // follows the StRun cycle that formed them.
+  // These are loaded every cycle and read only in StUpdate or StEntry, which
+  // always follow the StRun cycle that formed them.
   localparam int unsigned AddrSplit = 32;
   localparam int unsigned AddrTop = 48;
 
+  logic [                7:0] addr_low_q;
   logic [      AddrSplit-1:8] addr_mid_next_q;  // middle part plus one
   logic                       addr_mid_full_q;  // middle part all ones
   logic [AddrTop-1:AddrSplit] addr_high_next_q;  // upper part plus one
@@ -512,6 +532,8 @@ module mo_dma_cursor
       left_split_q     <= '0;
       req_split_q      <= '0;
       walk_split_q     <= '0;
+      index_next_q     <= '0;
+      addr_low_q       <= '0;
       addr_mid_next_q  <= '0;
       addr_mid_full_q  <= 1'b0;
       addr_high_next_q <= '0;
@@ -526,6 +548,8 @@ module mo_dma_cursor
       left_split_q     <= split_of(left_q[LenWidth-1:9]);
       req_split_q      <= split_of(req_left_q[LenWidth-1:9]);
       walk_split_q     <= split_of(walk_left_q[LenWidth-1:9]);
+      index_next_q     <= index_q + 1'b1;
+      addr_low_q       <= low_sum[7:0];
       addr_mid_next_q  <= addr_q[AddrSplit-1:8] + 1'b1;
       addr_mid_full_q  <= &addr_q[AddrSplit-1:8];
       addr_high_next_q <= addr_q[AddrTop-1:AddrSplit] + 1'b1;
@@ -548,6 +572,7 @@ module mo_dma_cursor
       fresh_tag_q <= '0;
       index_q     <= '0;
       end_q       <= '0;
+      at_end_q    <= 1'b1;
       addr_q      <= '0;
       left_q      <= '0;
       left_zero_q <= 1'b1;
@@ -595,6 +620,7 @@ module mo_dma_cursor
             left_big_q  <= resp_count.big;
             index_q     <= '0;
             end_q       <= '0;
+            at_end_q    <= 1'b1;
             silent_q    <= 1'b1;
           end else if (fresh_hit) begin
             addr_q      <= '0;
@@ -602,7 +628,8 @@ module mo_dma_cursor
             left_zero_q <= 1'b1;
             left_big_q  <= 1'b0;
             index_q     <= list_idx_t'(static_rdata.list_start);
-            end_q       <= static_rdata.list_end;
+            end_q       <= list_end;
+            at_end_q    <= static_rdata.list_count == '0;
             silent_q    <= 1'b0;
           end else begin
             addr_q      <= cursor_rdata.addr;
@@ -610,7 +637,8 @@ module mo_dma_cursor
             left_zero_q <= table_count.zero;
             left_big_q  <= table_count.big;
             index_q     <= cursor_rdata.index;
-            end_q       <= static_rdata.list_end;
+            end_q       <= list_end;
+            at_end_q    <= cursor_rdata.at_end;
             silent_q    <= 1'b0;
             walk_left_q <= skip_count.bytes;
             walk_on_q   <= !skip_count.zero;
@@ -636,9 +664,6 @@ module mo_dma_cursor
             deferred_q <= 1'b1;
             walk_on_q  <= 1'b0;
           end else if (run_drop || run_chunk || run_walk) begin
-            if (run_chunk || run_walk) begin
-              addr_q[7:0] <= low_sum[7:0];
-            end
             if (!run_walk) begin
               first_q <= 1'b0;
             end
@@ -655,7 +680,8 @@ module mo_dma_cursor
           left_q      <= entry_count.bytes;
           left_zero_q <= entry_count.zero;
           left_big_q  <= entry_count.big;
-          index_q     <= index_q + 1'b1;
+          index_q     <= index_next_q;
+          at_end_q    <= index_next_q >= end_q;
           if (entry_zero) begin
             state_q <= StError;
           end else if (last_of_group) begin
@@ -695,6 +721,7 @@ module mo_dma_cursor
         req_big_q  <= req_next.big;
       end
       if (left_step_q) begin
+        addr_q[7:0] <= addr_low_q;
         left_q      <= left_next.bytes;
         left_zero_q <= left_next.zero;
         left_big_q  <= left_next.big;
@@ -795,6 +822,9 @@ module mo_dma_cursor
   assert property (rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_tag_o));
   no_chunk_and_entry_a :
   assert property (!(entry_fire && (run_drop || run_chunk || run_walk)));
+  at_end_a :
+  assert property (state_q inside {StRun, StUpdate, StEntry, StRelease, StError, StWrite}
+                   |-> at_end_q == (index_q >= end_q));
   walk_flag_a :
   assert property (walk_on_q |-> walk_left_q != '0);
   walk_big_a :
@@ -814,8 +844,6 @@ module mo_dma_cursor
   assert property ((left_step_q |-> left_q >= LenWidth'(len_q))
                    and (req_step_q |-> req_left_q >= LenWidth'(len_q))
                    and (walk_step_q |-> walk_left_q >= LenWidth'(len_q)));
-  fresh_apart_a :
-  assert property (load_fire && alloc_valid_i |-> alloc_i.tag != load_req.tag);
   tag_copies_a :
   assert property (state_q != StIdle
                    |-> dead_tag_q == req_q.tag && group_tag_q == req_q.tag && fresh_tag_q == req_q.tag);
