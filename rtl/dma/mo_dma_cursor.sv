@@ -267,10 +267,12 @@ module mo_dma_cursor
   logic             entry_err_q;
   logic             walk_req_q;  // the request is a background walk
   logic             progress_q;  // the walk has stepped since it was loaded
-  // Copies of the request tag for the three lookups, each a 256-way tree. The
-  // keep stops synthesis from joining them with req_q.
+  // Copies of the request tag for the lookups, each a 256-way tree. The keep
+  // stops synthesis from joining them with req_q.
   (* keep *)
   tag_t             dead_tag_q;
+  (* keep *)
+  tag_t             resp_tag_q;
   (* keep *)
   tag_t             group_tag_q;
   (* keep *)
@@ -330,7 +332,7 @@ module mo_dma_cursor
   // over them first. The receive stream then never waits for a long list walk.
   assign walking = RespBuf && walk_on_q;
   assign need_zero = !walking && req_zero_q;
-  assign tag_dead = (RespBuf && req_q.resp) ? resp_dead_i[TagIdxWidth'(dead_tag_q)]
+  assign tag_dead = (RespBuf && req_q.resp) ? resp_dead_i[TagIdxWidth'(resp_tag_q)]
                                              : dead_i[TagIdxWidth'(dead_tag_q)];
   assign past_end = left_zero_q && at_end_q;
   assign list_fault = !tag_dead && past_end && !silent_q && !entry_err_q;
@@ -568,6 +570,7 @@ module mo_dma_cursor
       state_q     <= StIdle;
       req_q       <= '0;
       dead_tag_q  <= '0;
+      resp_tag_q  <= '0;
       group_tag_q <= '0;
       fresh_tag_q <= '0;
       index_q     <= '0;
@@ -596,6 +599,7 @@ module mo_dma_cursor
           if (load_fire) begin
             req_q       <= load_req;
             dead_tag_q  <= load_req.tag;
+            resp_tag_q  <= load_req.tag;
             group_tag_q <= load_req.tag;
             walk_req_q  <= walk_start;
             fresh_tag_q <= load_req.tag;
@@ -846,7 +850,8 @@ module mo_dma_cursor
                    and (walk_step_q |-> walk_left_q >= LenWidth'(len_q)));
   tag_copies_a :
   assert property (state_q != StIdle
-                   |-> dead_tag_q == req_q.tag && group_tag_q == req_q.tag && fresh_tag_q == req_q.tag);
+                   |-> dead_tag_q == req_q.tag && resp_tag_q == req_q.tag
+                       && group_tag_q == req_q.tag && fresh_tag_q == req_q.tag);
   one_step_a :
   assert property ($onehot0({run_drop, run_chunk, run_walk, run_cut}));
   walk_quiet_a :
