@@ -439,8 +439,15 @@ class tb_tests;
     end
     repeat (rng.range(1500, 5000)) @(negedge vif.clk);
     tb_log::info($sformatf("reset with %0d commands open", model.live.num()));
-    g_cfg.axi_must_be_idle = 1'b1;
-    apply_reset(rng.range(3, 20));
+    // A request taken in the edge before reset asserts is legal, so the port
+    // must be idle only from reset on.
+    fork
+      apply_reset(rng.range(3, 20));
+      begin
+        @(negedge vif.rst_n);
+        g_cfg.axi_must_be_idle = 1'b1;
+      end
+    join
     fork
       regs.write(tb_host::sq_reg(0, QDoorbell), 32'd1, 4'hF, 1'b1);
       regs.read(RegId, id, 1'b1);
