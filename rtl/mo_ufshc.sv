@@ -392,6 +392,8 @@ module mo_ufshc
       .cpl_wr_i(cpl_wr),
       .cpl_ack_valid_o(cpl_ack_valid),
       .cpl_ack_err_o(cpl_ack_err),
+      .answered_i(tag_answered),
+      .grant_held_i(grant_held),
       .busy_o(dma_busy),
       .tag_err_valid_o(tag_err_valid[TagErrSrcDma]),
       .tag_err_o(tag_err[TagErrSrcDma]),

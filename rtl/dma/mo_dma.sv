@@ -58,6 +58,11 @@ module mo_dma
     output logic        cpl_ack_err_o,
 
     // Tag state and errors
+    // The answered flags are read by assertions alone.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic     [NumTags-1:0] answered_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [NumTags-1:0] grant_held_i,
     output logic     [NumTags-1:0] busy_o,
     output logic                   tag_err_valid_o,
     output tag_err_t               tag_err_o,
@@ -242,16 +247,71 @@ module mo_dma
       .b_ready_o      (b_ready)
   );
 
+  // ALLOCATION STAGE
+  // The allocation is registered before any tag decode. Each consumer has its
+  // own copy of the register, so no copy drives more than one set of per-tag
+  // decoders.
+  logic                     alloc_list;
+  logic                     alloc_skip;
+  logic                     alloc_list_valid_q;
+  alloc_t                   alloc_list_q;
+  logic                     alloc_list_need_q;
+  logic                     alloc_list_skip_q;
+  logic                     alloc_din_valid_q;
+  alloc_t                   alloc_din_q;
+  logic                     alloc_dout_valid_q;
+  alloc_t                   alloc_dout_q;
+  logic                     alloc_flag_valid_q;
+  logic   [TagIdxWidth-1:0] alloc_flag_tag_q;
+  logic                     alloc_busy_valid_q;
+  logic   [TagIdxWidth-1:0] alloc_busy_tag_q;
+
+  // A command allocated while the device is lost is answered at once and never
+  // sent, so its list is not read.
+  assign alloc_skip = alloc_i.error != ErrNone;
+  assign alloc_list = (alloc_i.exp_len != '0) && (alloc_i.list_count != '0)
+                    && (alloc_i.dir == DirRead || alloc_i.dir == DirWrite) && !fatal_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_list_valid_q <= 1'b0;
+      alloc_din_valid_q  <= 1'b0;
+      alloc_dout_valid_q <= 1'b0;
+      alloc_flag_valid_q <= 1'b0;
+      alloc_busy_valid_q <= 1'b0;
+    end else begin
+      alloc_list_valid_q <= alloc_valid_i;
+      alloc_din_valid_q  <= alloc_valid_i;
+      alloc_dout_valid_q <= alloc_valid_i;
+      alloc_flag_valid_q <= alloc_valid_i;
+      // Only an allocation whose list must be read holds the tag busy here.
+      alloc_busy_valid_q <= alloc_valid_i && alloc_list && !alloc_skip;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) begin
+      alloc_list_q      <= alloc_i;
+      alloc_list_need_q <= alloc_list;
+      alloc_list_skip_q <= alloc_skip;
+      alloc_din_q       <= alloc_i;
+      alloc_dout_q      <= alloc_i;
+      alloc_flag_tag_q  <= TagIdxWidth'(alloc_i.tag);
+      alloc_busy_tag_q  <= TagIdxWidth'(alloc_i.tag);
+    end
+  end
+
   // LIST PREFETCH
   mo_dma_list #(
       .Cfg(Cfg)
   ) u_list (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .alloc_valid_i    (alloc_valid_i),
-      .alloc_ready_o    (alloc_ready_o),
-      .alloc_i          (alloc_i),
-      .fatal_i          (fatal_i),
+      .alloc_valid_i    (alloc_list_valid_q),
+      .alloc_room_o     (alloc_ready_o),
+      .alloc_i          (alloc_list_q),
+      .alloc_list_i     (alloc_list_need_q),
+      .alloc_skip_i     (alloc_list_skip_q),
       .cmd_go_valid_o   (cmd_go_valid_o),
       .cmd_go_ready_i   (cmd_go_ready_i),
       .cmd_go_tag_o     (cmd_go_tag_o),
@@ -281,8 +341,8 @@ module mo_dma
   ) u_din_cursor (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_valid_i(alloc_valid_i),
-      .alloc_i      (alloc_i),
+      .alloc_valid_i(alloc_din_valid_q),
+      .alloc_i      (alloc_din_q),
       .req_valid_i  (din_creq_valid),
       .req_ready_o  (din_creq_ready),
       .req_i        (din_creq),
@@ -351,8 +411,8 @@ module mo_dma
   ) u_dout_cursor (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .alloc_valid_i(alloc_valid_i),
-      .alloc_i      (alloc_i),
+      .alloc_valid_i(alloc_dout_valid_q),
+      .alloc_i      (alloc_dout_q),
       .req_valid_i  (dout_creq_valid),
       .req_ready_o  (dout_creq_ready),
       .req_i        (dout_creq),
@@ -444,10 +504,10 @@ module mo_dma
       if (err_any_q) begin
         reported_q[TagIdxWidth'(err_out.tag)] <= 1'b1;
       end
-      if (alloc_valid_i) begin
-        dead_q[TagIdxWidth'(alloc_i.tag)]     <= 1'b0;
-        axi_dead_q[TagIdxWidth'(alloc_i.tag)] <= 1'b0;
-        reported_q[TagIdxWidth'(alloc_i.tag)] <= 1'b0;
+      if (alloc_flag_valid_q) begin
+        dead_q[alloc_flag_tag_q]     <= 1'b0;
+        axi_dead_q[alloc_flag_tag_q] <= 1'b0;
+        reported_q[alloc_flag_tag_q] <= 1'b0;
       end
     end
   end
@@ -568,8 +628,17 @@ module mo_dma
     end
   end
 
+  // The registered allocation stands in for the list wait bit in the cycle
+  // before the bit is set, so busy rises in the cycle after the handshake.
+  // A held grant keeps the tag busy too, because a Data Out segment that has
+  // started goes on after the answer, and a list refill for it must find the
+  // busy bit already up.
   for (genvar t = 0; t < NumTags; t++) begin : gen_busy
-    assign busy_o[t] = (busy_q[t] != '0) || list_pending[t] || din_walk[t];
+    logic alloc_wait;
+
+    assign alloc_wait = alloc_busy_valid_q && alloc_busy_tag_q == TagIdxWidth'(t);
+    assign busy_o[t]  = (busy_q[t] != '0) || list_pending[t] || din_walk[t] || grant_held_i[t]
+                      || alloc_wait;
   end
 
   // ASSERTIONS
@@ -590,9 +659,34 @@ module mo_dma
   assert property (desc_rd_req_valid_i && !desc_rd_req_ready_o |=> desc_rd_req_valid_i && $stable(
       desc_rd_req_i
   ));
+  alloc_stage_a :
+  assert property (alloc_valid_i |-> alloc_ready_o);
+
+  // ANSWERED TAGS
+  // Once an answered tag has shown busy low, no list read may start for it. The
+  // first list read and the refills of a Data Out segment that has started may
+  // still come after the answer, but only while busy has stayed up since.
+  logic [NumTags-1:0] drained_q;
+  logic               list_fire;
+
+  assign list_fire = list_req_valid && list_req_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '0;
+    end else begin
+      drained_q <= answered_i & (drained_q | ~busy_o);
+    end
+  end
+
+  list_after_answer_a :
+  assert property (list_fire |-> !(answered_i[TagIdxWidth'(list_req.tag)]
+                                   && drained_q[TagIdxWidth'(list_req.tag)]));
   for (genvar t = 0; t < NumTags; t++) begin : gen_busy_a
     busy_no_wrap_a :
     assert property (busy_q[t] != '1);
+    busy_after_answer_a :
+    assert property ($rose(busy_o[t]) |-> !answered_i[t]);
   end
 `endif
 

@@ -11,16 +11,15 @@ module mo_dma_list
     input logic clk_i,
     input logic rst_ni,
 
-    // Allocation, already fired at the top level
+    // Registered allocation, with room checked one cycle ahead
     input  logic   alloc_valid_i,
-    output logic   alloc_ready_o,
-    // Only the list fields and the check result are used here.
+    output logic   alloc_room_o,   // room for one more beside alloc_valid_i
+    // Only the list fields are used here.
     // verilator lint_off UNUSEDSIGNAL
     input  alloc_t alloc_i,
     // verilator lint_on UNUSEDSIGNAL
-
-    // Device lost
-    input logic fatal_i,
+    input  logic   alloc_list_i,   // list entries needed before the command
+    input  logic   alloc_skip_i,   // descriptor failed its checks
 
     // Command release
     output logic cmd_go_valid_o,
@@ -57,6 +56,7 @@ module mo_dma_list
     output logic [NumTags-1:0]                  pending_o
 );
 
+  localparam int unsigned AllocDepth = 4;
   localparam int unsigned GoDepth = 4;
   localparam int unsigned GoCountWidth = $clog2(GoDepth + 1);
   localparam int unsigned PendWidth = 3;
@@ -84,9 +84,9 @@ module mo_dma_list
     StWrite
   } state_e;
 
-  // Occupancy is not needed, each queue's own ready throttles it.
-  // verilator lint_off UNUSEDSIGNAL
   logic       [2:0] alloc_count;
+  // The release queue's own ready throttles it.
+  // verilator lint_off UNUSEDSIGNAL
   logic       [2:0] rel_count;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -96,24 +96,27 @@ module mo_dma_list
   logic             alloc_pop;
   alloc_rec_t       alloc_head;
 
-  assign alloc_rec.tag = alloc_i.tag;
-  assign alloc_rec.skip = alloc_i.error != ErrNone;
-  // A command allocated while the device is lost is answered at once and never
-  // sent, so its list is not read.
-  assign alloc_rec.list       = (alloc_i.exp_len != '0) && (alloc_i.list_count != '0)
-                                && (alloc_i.dir == DirRead || alloc_i.dir == DirWrite) && !fatal_i;
-  assign alloc_rec.list_addr = alloc_i.list_addr;
+  logic             alloc_in_ready;
+
+  assign alloc_rec.tag        = alloc_i.tag;
+  assign alloc_rec.skip       = alloc_skip_i;
+  assign alloc_rec.list       = alloc_list_i;
+  assign alloc_rec.list_addr  = alloc_i.list_addr;
   assign alloc_rec.list_count = alloc_i.list_count;
+
+  // The allocation reaches this queue a cycle after its handshake, so the ready
+  // of the handshake leaves room for the one still on its way.
+  assign alloc_room_o         = 32'(alloc_count) + 32'(alloc_valid_i) < AllocDepth;
 
   mo_fifo #(
       .data_t(alloc_rec_t),
-      .Depth (4)
+      .Depth (AllocDepth)
   ) u_alloc_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (alloc_valid_i),
-      .in_ready_o (alloc_ready_o),
+      .in_ready_o (alloc_in_ready),
       .in_data_i  (alloc_rec),
       .out_valid_o(alloc_head_valid),
       .out_ready_i(alloc_pop),
@@ -152,6 +155,30 @@ module mo_dma_list
       .count_o    (rel_count)
   );
 
+  // FINISHED GROUP READS
+  // A finished group read is taken a cycle after the read channel reports it, to
+  // keep the read data path off the release queue and the per-tag counts.
+  logic done_valid_q;
+  tag_t done_tag_q;
+  logic done_group_q;
+  logic done_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_tag_q   <= '0;
+      done_group_q <= 1'b0;
+      done_first_q <= 1'b0;
+    end else begin
+      done_valid_q <= list_done_valid_i;
+      if (list_done_valid_i) begin
+        done_tag_q   <= list_done_i.tag;
+        done_group_q <= list_done_i.group;
+        done_first_q <= list_done_i.first;
+      end
+    end
+  end
+
   // COMMAND RELEASE QUEUE
   logic                    go_push;
   logic                    go_in_ready;
@@ -164,9 +191,9 @@ module mo_dma_list
 
   // A first group read reserves its release slot, so a landing never finds the queue full.
   assign go_room = (32'(go_count) + 32'(go_reserved_q)) < GoDepth;
-  assign go_land = list_done_valid_i && list_done_i.first;
+  assign go_land = done_valid_q && done_first_q;
   assign go_push = go_land || go_direct;
-  assign go_tag  = go_land ? list_done_i.tag : alloc_head.tag;
+  assign go_tag  = go_land ? done_tag_q : alloc_head.tag;
 
   mo_fifo #(
       .data_t(tag_t),
@@ -218,6 +245,7 @@ module mo_dma_list
   logic          work_mid_full_q;  // address bits 47:32 all ones
   logic   [15:0] work_top_next_q;  // address bits 63:48 plus one
   logic   [ 2:0] fetch_beats;
+  logic   [ 2:0] fetch_beats_q;  // beats of the read just taken
   logic          fetch_fire;
   logic          noop_fire;
 
@@ -262,15 +290,16 @@ module mo_dma_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= StIdle;
-      work_tag_q   <= '0;
-      work_addr_q  <= '0;
-      work_left_q  <= '0;
-      work_group_q <= 1'b0;
-      work_slot_q  <= '0;
-      work_first_q <= 1'b0;
-      work_alloc_q <= 1'b0;
-      work_carry_q <= 1'b0;
+      state_q       <= StIdle;
+      work_tag_q    <= '0;
+      work_addr_q   <= '0;
+      work_left_q   <= '0;
+      work_group_q  <= 1'b0;
+      work_slot_q   <= '0;
+      work_first_q  <= 1'b0;
+      work_alloc_q  <= 1'b0;
+      work_carry_q  <= 1'b0;
+      fetch_beats_q <= '0;
     end else begin
       case (state_q)
         StIdle: begin
@@ -299,11 +328,14 @@ module mo_dma_list
         end
         StFetch: begin
           if (fetch_fire) begin
-            work_left_q <= work_left_q - 16'(fetch_beats);
-            state_q     <= StAddLow;
+            fetch_beats_q <= fetch_beats;
+            state_q       <= StAddLow;
           end
         end
+        // The count is lowered here from the registered beats, so the beat
+        // compare and the subtraction fall in different cycles.
         StAddLow: begin
+          work_left_q <= work_left_q - 16'(fetch_beats_q);
           {work_carry_q, work_addr_q[31:6]} <= {1'b0, work_addr_q[31:6]} + 27'd1;
           work_addr_q[5:0] <= '0;
           state_q <= StAddHigh;
@@ -399,8 +431,8 @@ module mo_dma_list
       if (rel_push) begin
         group_valid_q[TagIdxWidth'(rel_in_tag)][rel_in_group] <= 1'b0;
       end
-      if (list_done_valid_i) begin
-        group_valid_q[TagIdxWidth'(list_done_i.tag)][list_done_i.group] <= 1'b1;
+      if (done_valid_q) begin
+        group_valid_q[TagIdxWidth'(done_tag_q)][done_group_q] <= 1'b1;
       end
       if (alloc_valid_i) begin
         group_valid_q[TagIdxWidth'(alloc_i.tag)] <= '0;
@@ -426,7 +458,7 @@ module mo_dma_list
         logic [1:0] dec;
         inc = 2'(rel_push && TagIdxWidth'(rel_in_tag) == TagIdxWidth'(t))
             + 2'(fetch_fire && work_alloc_q && TagIdxWidth'(work_tag_q) == TagIdxWidth'(t));
-        dec = 2'(list_done_valid_i && TagIdxWidth'(list_done_i.tag) == TagIdxWidth'(t))
+        dec = 2'(done_valid_q && TagIdxWidth'(done_tag_q) == TagIdxWidth'(t))
             + 2'(noop_fire && TagIdxWidth'(work_tag_q) == TagIdxWidth'(t));
         pend_q[t] <= pend_q[t] + PendWidth'(inc) - PendWidth'(dec);
       end
@@ -464,7 +496,9 @@ module mo_dma_list
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); go_no_overflow_a :
+  default disable iff (!rst_ni); alloc_fits_a :
+  assert property (alloc_valid_i |-> alloc_in_ready);
+  go_no_overflow_a :
   assert property (go_push |-> go_in_ready);
   go_reserved_a :
   assert property (go_land |-> go_reserved_q != '0);

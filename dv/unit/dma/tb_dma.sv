@@ -37,42 +37,49 @@ module tb_dma;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
-  axi_req_t                    axi_req;
-  axi_rsp_t                    axi_rsp;
-  logic                        alloc_valid;
-  logic                        alloc_ready;
-  alloc_t                      alloc;
-  logic                        desc_req_valid;
-  logic                        desc_req_ready;
-  desc_rd_req_t                desc_req;
-  logic                        desc_rsp_valid;
-  desc_rd_rsp_t                desc_rsp;
-  logic                        go_valid;
-  logic                        go_ready;
-  tag_t                        go_tag;
-  logic                        din_hdr_valid;
-  logic                        din_hdr_ready;
-  din_hdr_t                    din_hdr;
-  logic                        din_beat_valid;
-  logic                        din_beat_ready;
-  link_beat_t                  din_beat;
-  logic                        dout_rd_valid;
-  logic                        dout_rd_ready;
-  dout_rd_req_t                dout_rd;
-  logic                        dout_data_valid;
-  dout_rd_data_t               dout_data;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  cpl_wr_req_t                 cpl_req;
-  logic                        cpl_ack_valid;
-  logic                        cpl_ack_err;
-  logic          [NumTags-1:0] busy;
-  logic                        tag_err_valid;
-  tag_err_t                    tag_err;
-  logic                        err_valid;
-  err_ev_t                     err_ev;
+  axi_req_t                      axi_req;
+  axi_rsp_t                      axi_rsp;
+  logic                          alloc_valid;
+  logic                          alloc_ready;
+  alloc_t                        alloc;
+  logic                          desc_req_valid;
+  logic                          desc_req_ready;
+  desc_rd_req_t                  desc_req;
+  logic                          desc_rsp_valid;
+  desc_rd_rsp_t                  desc_rsp;
+  logic                          go_valid;
+  logic                          go_ready;
+  tag_t                          go_tag;
+  logic                          din_hdr_valid;
+  logic                          din_hdr_ready;
+  din_hdr_t                      din_hdr;
+  logic                          din_beat_valid;
+  logic                          din_beat_ready;
+  link_beat_t                    din_beat;
+  logic                          dout_rd_valid;
+  logic                          dout_rd_ready;
+  dout_rd_req_t                  dout_rd;
+  logic                          dout_data_valid;
+  dout_rd_data_t                 dout_data;
+  logic                          cpl_valid;
+  logic                          cpl_ready;
+  cpl_wr_req_t                   cpl_req;
+  logic                          cpl_ack_valid;
+  logic                          cpl_ack_err;
+  logic            [NumTags-1:0] busy;
+  logic            [NumTags-1:0] answered;
+  logic            [NumTags-1:0] grant_held;
+  logic                          tag_err_valid;
+  tag_err_t                      tag_err;
+  logic                          err_valid;
+  err_ev_t                       err_ev;
 
-  logic                        alloc_want;
+  logic                          alloc_want;
+
+  // Answered tags whose busy bit has been seen low, and the list of each probe tag
+  bit                            drained         [NumTags];
+  longint unsigned               list_base       [int];
+  longint unsigned               list_end        [int];
 
   // The top level hands the fired handshake to every table.
   assign alloc_valid = alloc_want && alloc_ready;
@@ -112,6 +119,8 @@ module tb_dma;
       .cpl_wr_i           (cpl_req),
       .cpl_ack_valid_o    (cpl_ack_valid),
       .cpl_ack_err_o      (cpl_ack_err),
+      .answered_i         (answered),
+      .grant_held_i       (grant_held),
       .busy_o             (busy),
       .tag_err_valid_o    (tag_err_valid),
       .tag_err_o          (tag_err),
@@ -219,6 +228,11 @@ module tb_dma;
         if ((axi_req.ar.addr & 64'hfff) + 16 * (longint'(axi_req.ar.len) + 1) > 4096)
           fail($sformatf("AR crosses 4 KiB at %h len %0d", axi_req.ar.addr, axi_req.ar.len));
         foreach (rd_q[i]) if (rd_q[i].id == t.id) fail("read ID reused while outstanding");
+        foreach (list_base[g]) begin
+          if (answered[g] && drained[g] && t.addr + 16 * (t.len + 1) > list_base[g]
+              && t.addr < list_end[g])
+            fail($sformatf("list read at %h for answered tag %0d after its busy fell", t.addr, g));
+        end
         for (int i = 0; i <= t.len; i++) begin
           if (retired_line.exists((t.addr & ~64'hf) + 16 * i))
             fail($sformatf("list read at %h after its command finished", t.addr));
@@ -415,6 +429,32 @@ module tb_dma;
       if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_req.r_ready
           || axi_req.b_ready)
         fail("AXI active during reset");
+    end
+  end
+
+  // ANSWERS AND GRANTS
+  // Tags are answered from answer_q, and an allocation clears the flag as
+  // recovery does. Once an answered tag has shown busy low, its busy bit must
+  // stay low and no list read may start for it.
+  int                 answer_q  [$];
+  logic [NumTags-1:0] busy_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_q.delete();
+      answered  <= '0;
+      busy_prev <= '0;
+      foreach (drained[t]) drained[t] = 0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (answered[t] && busy[t] && !busy_prev[t])
+          fail($sformatf("busy of answered tag %0d rose", t));
+        drained[t] = answered[t] && (drained[t] || !busy[t]);
+      end
+      busy_prev <= busy;
+      foreach (answer_q[i]) answered[answer_q[i]] <= 1'b1;
+      answer_q.delete();
+      if (alloc_valid) answered[alloc.tag] <= 1'b0;
     end
   end
 
@@ -1444,6 +1484,73 @@ module tb_dma;
     $display("[%0d] high address probe: 8 commands across 4 GiB and 256 TiB lines", cycle);
   endtask
 
+  // A write segment over entries of 1 to 64 bytes streams in 512-byte requests,
+  // so each request crosses several list cache refills. The tag is answered
+  // after its first requests, while its grant is held, and the rest of the
+  // segment follows with gaps, as the RTT engine's buffer space allows.
+  task automatic dout_answer_probe(int rounds);
+    int answers = 0;
+    for (int round = 0; round < rounds; round++) begin
+      cmd_t c = new;
+      alloc_t a;
+      int tag;
+      int go_before;
+      int done_before;
+      int requests;
+      int answer_after;
+      tag = free_tags.pop_front();
+      requests = $urandom_range(24, 8);
+      make_cmd(c, tag, 2, 512 * requests, FaultNone, 0);
+      c.err_base = tag_err_count[tag];
+      a = '0;
+      a.tag = tag_t'(tag);
+      a.kind = DescScsi;
+      a.dir = DirWrite;
+      a.exp_len = len_t'(512 * requests);
+      a.list_addr = c.list_addr;
+      a.list_count = 16'(c.entry_len.size());
+      list_base[tag] = c.list_addr;
+      list_end[tag] = c.list_addr + 16 * c.entry_len.size();
+      go_before = go_count[tag];
+      tag_live[tag] = 1;
+      alloc_q.push_back(a);
+      while (go_count[tag] == go_before) @(posedge clk);
+
+      grant_held[tag] <= 1'b1;
+      wait_cycles($urandom_range(20, 1));
+      done_before  = dout_done[tag];
+      answer_after = $urandom_range(3);
+      for (int q = 0; q < requests; q++) begin
+        while (dout_done[tag] + 2 <= done_before + q) @(posedge clk);
+        if ($urandom_range(1) == 0) wait_cycles($urandom_range(120));
+        send_dout(c, 512 * q, 512, 512);
+        if (q == answer_after) begin
+          wait_cycles($urandom_range(60));
+          answer_q.push_back(tag);
+          answers++;
+        end
+      end
+      while (dout_done[tag] != done_before + requests) @(posedge clk);
+
+      // The grant closes with the last beat of the segment.
+      grant_held[tag] <= 1'b0;
+      @(posedge clk);
+      while (busy[tag]) @(posedge clk);
+      foreach (rd_q[i]) begin
+        if (rd_q[i].addr + 16 * rd_q[i].len >= c.list_addr && rd_q[i].addr < list_end[tag])
+          fail($sformatf("tag %0d list read at %h outstanding when busy fell", tag, rd_q[i].addr));
+      end
+      foreach (c.entry_len[e]) retired_line[c.list_addr+16*e] = 1;
+      if (tag_err_count[tag] != c.err_base) fail($sformatf("tag %0d: unexpected tag error", tag));
+      list_base.delete(tag);
+      list_end.delete(tag);
+      tag_live[tag] = 0;
+      free_tags.push_back(tag);
+    end
+    $display("[%0d] Data Out answer probe: %0d tags answered while their segment streamed", cycle,
+             answers);
+  endtask
+
   task automatic default_settings();
     lat_min = 20;
     lat_max = 200;
@@ -1469,6 +1576,7 @@ module tb_dma;
       dout_done[t] = 0;
     end
     alloc = '0;
+    grant_held = '0;
     din_hdr = '0;
     din_beat = '0;
     dout_rd = '0;
@@ -1500,6 +1608,13 @@ module tb_dma;
       default_settings();
       cut_pct = 40;
       random_phase("cut Data In over list faults", 150, 24, 1, 12000, 3000, 40);
+    end else if (test_name == "dma_dout_answer") begin
+      dout_answer_probe(12);
+      fork
+        dout_answer_probe(8);
+      join_none
+      random_phase("small entries beside answered segments", 100, 16, 0, 3000, 700, 0);
+      wait fork;
     end else if (test_name == "dma_high_addr") begin
       high_addr_probe();
     end else if (test_name == "dma_perf") begin
