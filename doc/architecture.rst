@@ -641,6 +641,36 @@ cursor table and cuts the transfer into chunks inside one entry and one
    * - ``mo_dma_axi_rd``, ``mo_dma_axi_wr``
      - AR, R, AW, W and B channels with their ID tables
 
+Allocation stage
+~~~~~~~~~~~~~~~~
+
+The allocation handshake reaches the DMA late in the cycle, and the decode of
+its tag fans out to every per-tag flag. We therefore register the allocation
+at the DMA's input before any decode. The list prefetch, each cursor, the dead
+and reported flags and the busy output each take their own copy of that
+register, so no copy drives more than one set of tag decoders. The list read
+decision (a nonzero length and entry count, a read or write, and the device
+not lost) is formed from the handshake cycle, as recovery sees it, and
+registered with the copy.
+
+Every consumer now sees the allocation one cycle after the handshake. We
+checked the first events of a tag against that cycle:
+
+- A list read, a Data In, a response buffer write and a Data Out request all
+  follow the command's release from the list prefetch, which the allocation
+  must reach first.
+- A tag can be allocated again in the cycle after its free. Its old command
+  retired with busy low, so nothing of it is left to set a flag that the new
+  allocation clears a cycle later.
+- The list wait bit is set a cycle later than before. In that cycle the
+  registered allocation holds the busy bit itself, so busy still rises in the
+  cycle after the handshake, and a device lost verdict right after the
+  allocation finds it up.
+
+The allocation queue of the list prefetch offers ready only while it has room
+for the registered allocation and one more, so the allocator is never told
+ready for an allocation that the queue cannot hold.
+
 Tag errors
 ~~~~~~~~~~
 
@@ -690,6 +720,22 @@ the tag retires only after its list read has landed. A command allocated while
 the device is lost is answered at allocation, so its list is not read and it
 goes straight to the release queue, where the transmit builder drops it.
 
+A Data Out segment that has started when its tag is answered still finishes,
+and its 512-byte reads go on through the Data Out cursor. When a read crosses
+the end of a cached group, the cursor releases the group and a refill read is
+counted for the tag after the answer. With short entries this happens on
+almost every read. The receive parser's grant held bit is therefore ORed into
+the DMA busy bit. The grant stays held until the segment's last beat has left
+or its reads have drained, and a cursor releases a group before it cuts the
+chunks of the entry that follows, so every refill of the segment is counted
+while busy is already up. Recovery waits for the grant anyway, so no retire
+decision changes.
+
+The local grant of a Query write is not counted by the receive parser, so the
+same refill can still raise busy for a Query write that is answered while its
+data is read (by device lost or a Target Reset). Such a tag cannot retire
+before its transmit entry is done, but the busy bit breaks the rule above.
+
 Timing
 ~~~~~~
 
@@ -724,6 +770,14 @@ These stages were added or moved to meet 600 MHz:
   registers, and the shift fan-out would be back on the count compares.
 - The cursor increments bits 63:32 of its address in two 16-bit parts.
 - No stage was added on the way from the RTT to the Data Out header.
+- The allocation is registered at the input (Allocation stage above).
+- The list prefetch takes a finished group read a cycle after the read
+  channel reports it, so the R data path no longer reaches the release queue,
+  the allocation queue pop or the pending counts. The first command release
+  after a list read comes one cycle later.
+- The beats of a list read are registered when the read is taken, and the
+  entries left are lowered from that register in the next state, so the beat
+  compare and the subtraction fall in different cycles.
 
 What was run
 ~~~~~~~~~~~~
@@ -752,6 +806,12 @@ read and tag error against the scatter lists it built.
    * - ``dma_perf``
      - Data Out latency, receive stall and Data Out rate at 150 cycles of
        memory latency
+   * - ``dma_dout_answer``
+     - write segments of 4 to 12 KiB over entries of 1 to 64 bytes, read in
+       512-byte requests with the grant held, each tag answered after one of
+       its first four requests, alone and beside random traffic. It fails if
+       the busy bit of an answered tag rises or a list read starts for one
+       whose busy has fallen
 
 Synthesis of the unit alone (``make synth-unit UNIT=dma``) at 600 MHz on the
 slow corner gives 59,000 cells. The layout estimate meets the clock with 10 ps

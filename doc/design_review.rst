@@ -404,3 +404,14 @@ each fix was checked by the test that found it.
        ``perf_write_latency_busy`` misses its target (207 cycles against
        175). Listed in the README's known issues.
      - ``axi_reads_full`` (known issue)
+   * - T-4
+     - Found by reading. A Data Out segment that has started when its tag is
+       answered keeps reading. With short scatter entries a read crosses a
+       cached group, and its refill raises the DMA busy bit after the answer,
+       which the retire proof assumes never happens.
+     - moderate
+     - The grant held bit is ORed into the DMA busy bit, so busy is up for
+       the whole segment. The Query write's local grant is not covered
+       (README known issues).
+     - DMA unit bench ``dma_dout_answer``; ``busy_after_answer_a`` and
+       ``list_after_answer_a`` in ``mo_dma``

@@ -200,7 +200,9 @@ rule is checked on that unit by a proof or by an assertion in simulation.
      - ``retire_accepted_a``
    * - Once a tag is answered, its DMA busy bit and grant bit never rise
      - ``tm_retire``
-     - ``busy_after_answer_a``, ``grant_after_answer_a``
+     - ``busy_after_answer_a``, ``grant_after_answer_a``, and in ``mo_dma``
+       ``busy_after_answer_a`` and ``list_after_answer_a`` (no list read
+       for an answered tag once its busy bit has fallen)
    * - Timer settings (TICK, CMD_TIMEOUT, TM_TIMEOUT) hold from reset on,
        with TICK at least 256 and TM_TIMEOUT at least 1
      - ``tm_retire``

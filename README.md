@@ -249,10 +249,11 @@ The same unit passed layout on the RTL before the wait bits were added.
   select or a register with a fan-out over 100 is left with a weak buffer
   tree. Every unit laid out alone meets the clock at both corners
   (`make pnr`).
-- `mo_dma` misses setup in its unit layout by 23.3 ps at WC on 6 endpoints
+- `mo_dma` missed setup in its unit layout by 23.3 ps at WC on 6 endpoints
   (`make pnr`), from its allocation input to the list wait bits, and by
-  29.5 ps in a second attempt with a smaller hold margin. The path needs the
-  allocation registered inside the DMA before its tag decode.
+  29.5 ps in a second attempt with a smaller hold margin. The allocation is
+  now registered inside the DMA before its tag decode, and the layout has not
+  been run again.
 - A Task Management Request waits for a packet already started on the
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
@@ -283,10 +284,12 @@ The same unit passed layout on the RTL before the wait bits were added.
 - A data command allocated from the prefetch buffer while the device is lost
   reads no scatter list and goes straight to release, where the transmit
   side drops it. No test covers that case.
-- Found by reading and not shown by any run: a Data Out segment already
-  started when its tag is answered keeps reading in 512-byte requests. If one
-  of them crosses the end of the tag's cached scatter entries, a list refill
-  read might raise the DMA busy bit of the answered tag, which the retire
-  proof assumes never happens.
+- A Query write answered while its data is read (by device lost or a Target
+  Reset) goes on reading, and with more than 8 scatter entries a list refill
+  can raise its DMA busy bit after the answer, which the retire proof assumes
+  never happens. The tag still waits for its transmit entry before it
+  retires. Data Out of a granted segment is covered, because the grant held
+  bit keeps busy up, but the Query write's local grant is not counted by the
+  receive parser. No test covers the Query case.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
