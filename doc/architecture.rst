@@ -840,6 +840,41 @@ the list address have more than 200 ps to spare. The Data In input paths fail
 against the port budget (``din_beat_i`` to the length queue, -210 ps), and
 they only hold at the top level.
 
+We ran the unit synthesis again on the RTL before and after the allocation
+stage and the list prefetch stages, with the same settings. The figures below
+are register paths under 150 ps and the worst paths from the allocation input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - ``alloc_i`` to its worst endpoint
+     - 171.5 ps (cursor static table write data)
+     - 837.2 ps (``alloc_list_need_q``)
+   * - ``alloc_i`` to ``u_list/wait_q``
+     - 295.1 ps
+     - no path, from the registered copy instead
+   * - ``u_axi_rd/r_q`` to ``u_list/pend_q``
+     - 56.4 ps, 107 endpoints
+     - none under 150 ps
+   * - ``u_list`` paths of any kind
+     - 107 endpoints under 150 ps
+     - none under 150 ps
+   * - ``u_din`` row check (``row_bytes_q`` or ``bound_q`` to ``hold_enough_q``)
+     - 109.9 ps
+     - -57.2 ps
+   * - ``u_axi_rd/r_q`` to ``u_dout`` row flags
+     - not under 150 ps
+     - -70.3 ps, 286 endpoints
+   * - Worst slack, failing endpoints
+     - -142.1 ps, 242 (all from ``din_beat_i``)
+     - -70.3 ps, 151 (61 between registers, 90 from ``din_beat_i``)
+
+The Data In intake and the Data Out row flags were not changed. Their paths
+moved with the rest of the netlist, as in the whole-design runs.
+
 Write latency budget
 --------------------
 
