@@ -145,6 +145,7 @@ module mo_tm
 
   // Timer, escalation and device lost
   logic                        tick;
+  logic         [ NumTags-1:0] expire;
   logic                        expire_valid;
   tag_t                        expire_tag;
   logic                        esc_doorbell;
@@ -152,6 +153,7 @@ module mo_tm
   tm_slot_req_t                esc_req;
   logic                        esc_own_valid;
   tag_t                        esc_own_tag;
+  logic         [ NumTags-1:0] esc_own_hot;
   logic                        esc_busy;
   logic                        esc_lost;
   logic                        own_pending;
@@ -232,7 +234,7 @@ module mo_tm
     assign done_hit = cmd_done_valid_i && (cmd_done_tag_i == TagWidth'(t));
     assign answer_hit = answer_valid_i && (answer_i.tag == TagWidth'(t));
     assign pick_hit = pick && pick_onehot[t];
-    assign expire_hit = expire_valid && (expire_tag == TagWidth'(t));
+    assign expire_hit = expire[t];
     assign grant_lost_hit = grant_lost_valid_i && (grant_lost_tag_i == TagWidth'(t));
     assign wb_hit = wb_valid && (wb_tag == TagWidth'(t));
     assign open = live_q[t] && !answered_q[t];
@@ -282,19 +284,10 @@ module mo_tm
     assign restart[t] = tm_fail && open && !lost_now && !answer_hit && !tm_answer && !lose_q;
     assign timer_stop[t] = !live_q[t] || answered_q[t];
 
+    // Allocation and free never name one tag together, and allocation is
+    // checked first to keep its tag decode at the last select of each flag.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        live_q[t]        <= 1'b0;
-        sent_q[t]        <= 1'b0;
-        answered_q[t]    <= 1'b0;
-        retiring_q[t]    <= 1'b0;
-        cmd_pending_q[t] <= 1'b0;
-        expired_q[t]     <= 1'b0;
-        lost_q[t]        <= 1'b0;
-        scope_q[t]       <= '0;
-        source_q[t]      <= AnsDevice;
-        error_q[t]       <= ErrNone;
-      end else if (free_hit) begin
         live_q[t]        <= 1'b0;
         sent_q[t]        <= 1'b0;
         answered_q[t]    <= 1'b0;
@@ -327,6 +320,17 @@ module mo_tm
           answered_q[t] <= 1'b0;
           source_q[t]   <= AnsDevice;
         end
+      end else if (free_hit) begin
+        live_q[t]        <= 1'b0;
+        sent_q[t]        <= 1'b0;
+        answered_q[t]    <= 1'b0;
+        retiring_q[t]    <= 1'b0;
+        cmd_pending_q[t] <= 1'b0;
+        expired_q[t]     <= 1'b0;
+        lost_q[t]        <= 1'b0;
+        scope_q[t]       <= '0;
+        source_q[t]      <= AnsDevice;
+        error_q[t]       <= ErrNone;
       end else begin
         if (sent_hit) begin
           sent_q[t] <= 1'b1;
@@ -612,17 +616,25 @@ module mo_tm
       .arm_tag_i     (alloc_i.tag),
       .restart_i     (restart_q),
       .stop_i        (timer_stop),
+      .expire_o      (expire),
       .expire_valid_o(expire_valid),
       .expire_tag_o  (expire_tag)
   );
 
   // ESCALATION
   // The ladder steps up only if its tag is still in the last slot's scope and
-  // unanswered, read in the result cycle before the scope is released.
-  tag_idx_t own_idx;
+  // unanswered, read in the result cycle before the scope is released. Both
+  // checks of the escalated tag read its one-hot copy, so no 256-way select
+  // on the tag number sits in front of the slot doorbell.
+  logic [NumTags-1:0] esc_scope;
+  logic               own_open;
 
-  assign own_idx = tag_idx_t'(esc_own_tag);
-  assign own_pending = scope_q[own_idx][EscSlot] && !answered_q[own_idx];
+  for (genvar t = 0; t < NumTags; t++) begin : gen_esc_scope
+    assign esc_scope[t] = scope_q[t][EscSlot];
+  end
+
+  assign own_pending = |(esc_own_hot & esc_scope & ~answered_q);
+  assign own_open = |(esc_own_hot & live_q & ~answered_q);
 
   mo_tm_esc #(
       .NumTags(NumTags)
@@ -641,12 +653,13 @@ module mo_tm
       .slot_outcome_i  (outcome[EscSlot]),
       .slot_service_i  (tm_status_o[EscSlot].service_resp),
       .own_pending_i   (own_pending),
-      .own_open_i      (live_q[own_idx] && !answered_q[own_idx]),
+      .own_open_i      (own_open),
       .doorbell_o      (esc_doorbell),
       .hold_o          (esc_hold),
       .req_o           (esc_req),
       .own_valid_o     (esc_own_valid),
       .own_tag_o       (esc_own_tag),
+      .own_hot_o       (esc_own_hot),
       .busy_o          (esc_busy),
       .lost_o          (esc_lost)
   );

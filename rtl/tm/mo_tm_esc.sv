@@ -16,20 +16,21 @@ module mo_tm_esc
     input cmd_id_t                  cmd_id_i[NumTags],
 
     // Escalation slot
-    input  logic               fatal_i,
-    input  logic               slot_idle_i,
-    input  logic               slot_none_free_i,
-    input  logic               slot_result_i,
-    input  tm_outcome_e        slot_outcome_i,
-    input  logic         [7:0] slot_service_i,
-    input  logic               own_pending_i,     // own tag still in scope and unanswered
-    input  logic               own_open_i,        // own tag live and unanswered
-    output logic               doorbell_o,
-    output logic               hold_o,            // doorbell may ring, own tag not checked
-    output tm_slot_req_t       req_o,
-    output logic               own_valid_o,
-    output tag_t               own_tag_o,
-    output logic               busy_o,
+    input  logic                       fatal_i,
+    input  logic                       slot_idle_i,
+    input  logic                       slot_none_free_i,
+    input  logic                       slot_result_i,
+    input  tm_outcome_e                slot_outcome_i,
+    input  logic         [        7:0] slot_service_i,
+    input  logic                       own_pending_i,     // own tag still in scope and unanswered
+    input  logic                       own_open_i,        // own tag live and unanswered
+    output logic                       doorbell_o,
+    output logic                       hold_o,            // doorbell may ring, own tag not checked
+    output tm_slot_req_t               req_o,
+    output logic                       own_valid_o,
+    output tag_t                       own_tag_o,
+    output logic         [NumTags-1:0] own_hot_o,
+    output logic                       busy_o,
 
     // Device-lost verdict, one cycle
     output logic lost_o
@@ -54,10 +55,7 @@ module mo_tm_esc
   tag_t                     pick_tag;
   esc_field_t               pick_fields;
   logic                     take;
-  // The picker's one-hot output serves the retire path only.
-  // verilator lint_off UNUSEDSIGNAL
   logic       [NumTags-1:0] pick_onehot;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_field
     assign fields[t] = '{
@@ -88,20 +86,21 @@ module mo_tm_esc
   );
 
   // LADDER
-  esc_step_e step_q;
-  tag_t      tag_q;
-  lun_t      lun_q;
-  qid_t      sq_id_q;
-  cmd_id_t   cmd_id_q;
-  logic      lost_q;
-  logic      ring;
-  logic      non_success;
+  esc_step_e               step_q;
+  tag_t                    tag_q;
+  logic      [NumTags-1:0] tag_hot_q;
+  lun_t                    lun_q;
+  qid_t                    sq_id_q;
+  cmd_id_t                 cmd_id_q;
+  logic                    lost_q;
+  logic                    ring;
+  logic                    non_success;
 
   // The escalated tag can be answered and freed, and its number given to
   // another command, while the ladder waits for the slot. A sticky mark ends
   // the ladder then, so a later step never scopes the new command.
-  logic      ended_q;
-  logic      own_ended;
+  logic                    ended_q;
+  logic                    own_ended;
 
   assign own_ended = ended_q || !own_open_i;
   assign ring = state_q == EscRing && slot_idle_i && !slot_none_free_i && !own_ended;
@@ -116,6 +115,7 @@ module mo_tm_esc
       state_q  <= EscIdle;
       step_q   <= StepAbort;
       tag_q    <= '0;
+      tag_hot_q <= '0;
       lun_q    <= '0;
       sq_id_q  <= '0;
       cmd_id_q <= '0;
@@ -127,6 +127,7 @@ module mo_tm_esc
           if (pick_valid && take) begin
             state_q  <= EscRing;
             tag_q    <= pick_tag;
+            tag_hot_q <= pick_onehot;
             lun_q    <= pick_fields.lun;
             sq_id_q  <= pick_fields.sq_id;
             cmd_id_q <= pick_fields.cmd_id;
@@ -194,6 +195,7 @@ module mo_tm_esc
   assign req_o = '{func: func, lun: lun_q, sq_id: sq_id_q, cmd_id: cmd_id_q};
   assign own_valid_o = state_q != EscIdle && !own_ended;
   assign own_tag_o = tag_q;
+  assign own_hot_o = tag_hot_q;
   assign busy_o = state_q != EscIdle;
   assign lost_o = lost_q;
 
@@ -209,6 +211,8 @@ module mo_tm_esc
   assert property (lost_o |=> !lost_o);
   ring_held_a :
   assert property (doorbell_o |-> hold_o);
+  tag_hot_a :
+  assert property (busy_o |-> tag_hot_q == (NumTags'(1) << tag_q[$clog2(NumTags)-1:0]));
 `endif
 
 endmodule

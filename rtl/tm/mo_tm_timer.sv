@@ -18,8 +18,9 @@ module mo_tm_timer
     input logic [NumTags-1:0] restart_i,
     input logic [NumTags-1:0] stop_i,
 
-    output logic expire_valid_o,
-    output tag_t expire_tag_o
+    output logic [NumTags-1:0] expire_o,        // one-hot, for the per-tag flags
+    output logic               expire_valid_o,  // reduced, for the error log
+    output tag_t               expire_tag_o
 );
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
@@ -34,7 +35,6 @@ module mo_tm_timer
     if (!rst_ni) begin
       prescale_q <= '0;
       tick_q     <= 1'b0;
-      now_q      <= '0;
     end else begin
       if (prescale_q >= tick_cycles_i - 16'd1) begin
         prescale_q <= '0;
@@ -43,36 +43,80 @@ module mo_tm_timer
         prescale_q <= prescale_q + 16'd1;
         tick_q     <= 1'b0;
       end
-      if (tick_q) begin
-        now_q <= now_q + 16'd1;
-      end
+    end
+  end
+
+  // The stamp clock keeps its next value ready for the read stage.
+  stamp_t now_plus_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q      <= '0;
+      now_plus_q <= 16'd1;
+    end else if (tick_q) begin
+      now_q      <= now_plus_q;
+      now_plus_q <= now_plus_q + 16'd1;
     end
   end
 
   assign tick_o = tick_q;
 
+  // SWEEP POSITION
+  // The sweep moves every cycle, so the read and hit stages sit one and two
+  // places behind it on the same one-hot ring and need no registers of their
+  // own. Each tag checks its own bits against those positions, which keeps the
+  // per-tag flags free of a 256-way select.
+  localparam int unsigned NumCopies = (NumTags + 63) / 64;
+
+  tag_idx_t               sweep_q;
+  logic     [NumTags-1:0] sweep_hot_q;
+  logic     [NumTags-1:0] sweep_hot_next;
+  logic     [NumTags-1:0] read_hot;
+  logic     [NumTags-1:0] hit_hot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= '0;
+      sweep_hot_q <= NumTags'(1);
+    end else begin
+      sweep_q     <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
+      sweep_hot_q <= sweep_hot_next;
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_ring
+    assign sweep_hot_next[t] = sweep_hot_q[(t+NumTags-1)%NumTags];
+    assign read_hot[t] = sweep_hot_q[(t+1)%NumTags];
+    assign hit_hot[t] = sweep_hot_q[(t+2)%NumTags];
+  end
+
   // STAMPS
   // A tag whose age passes half the stamp range is marked aged by the sweep
   // and counts as expired from then on. A lap takes at most 256 ticks, so the
   // mark is set long before the 16-bit difference wraps.
-  stamp_t                 stamp_q     [NumTags];
+  stamp_t                 stamp_q    [  NumTags];
   logic     [NumTags-1:0] armed_q;
   logic     [NumTags-1:0] aged_q;
   logic     [NumTags-1:0] write;
-  logic                   report;
-  tag_idx_t               report_idx;
-  logic                   age_valid_q;
+  logic     [NumTags-1:0] report;
+  logic     [NumTags-1:0] busy;
+  logic                   hit_valid_q[NumCopies];
+  logic                   age_valid_q[NumCopies];
   tag_idx_t               hit_idx_q;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
-    assign write[t] = (arm_valid_i && arm_tag_i == TagWidth'(t)) || restart_i[t];
+    localparam int unsigned Copy = t / 64;
+
+    assign write[t]  = (arm_valid_i && arm_tag_i == TagWidth'(t)) || restart_i[t];
+    assign busy[t]   = restart_i[t] || stop_i[t];
+    assign report[t] = hit_valid_q[Copy] && hit_hot[t] && !busy[t];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         armed_q[t] <= 1'b0;
       end else if (write[t]) begin
         armed_q[t] <= 1'b1;
-      end else if (stop_i[t] || (report && report_idx == tag_idx_t'(t))) begin
+      end else if (stop_i[t] || report[t]) begin
         armed_q[t] <= 1'b0;
       end
     end
@@ -82,7 +126,7 @@ module mo_tm_timer
         aged_q[t] <= 1'b0;
       end else if (write[t]) begin
         aged_q[t] <= 1'b0;
-      end else if (age_valid_q && hit_idx_q == tag_idx_t'(t)) begin
+      end else if (age_valid_q[Copy] && hit_hot[t]) begin
         aged_q[t] <= 1'b1;
       end
     end
@@ -99,60 +143,89 @@ module mo_tm_timer
   // restarted tag is never reported on its old stamp. Allocation needs no
   // cancel of its own, because a tag is only armed while it is stopped, and
   // leaving the arm decode out keeps the allocation inputs off the report.
-  tag_idx_t sweep_q;
+  // The read stage takes the age against the time of the next cycle, so the
+  // compare stage holds only the timeout compare.
+  stamp_t   sweep_stamp;
+  logic     sweep_aged;
+  logic     sweep_valid;
+  logic     read_busy;
+  stamp_t   now_ahead;
   logic     read_valid_q;
   tag_idx_t read_idx_q;
-  stamp_t   read_stamp_q;
+  stamp_t   elapsed_q;
   logic     read_aged_q;
-  logic     hit_valid_q;
-  stamp_t   elapsed;
   logic     over;
+
+  always_comb begin
+    sweep_stamp = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      sweep_stamp = sweep_stamp | (stamp_q[t] & {16{sweep_hot_q[t]}});
+    end
+  end
+
+  assign sweep_aged  = |(aged_q & sweep_hot_q);
+  assign sweep_valid = |(armed_q & sweep_hot_q & ~busy);
+  assign read_busy   = |(read_hot & busy);
+  assign now_ahead   = tick_q ? now_plus_q : now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q      <= '0;
       read_valid_q <= 1'b0;
-      read_idx_q   <= '0;
-      hit_valid_q  <= 1'b0;
-      hit_idx_q    <= '0;
-      age_valid_q  <= 1'b0;
+      read_idx_q   <= tag_idx_t'(NumTags - 1);
+      hit_idx_q    <= tag_idx_t'((2 * NumTags - 2) % NumTags);
     end else begin
-      sweep_q      <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
-      read_valid_q <= armed_q[sweep_q] && !restart_i[sweep_q] && !stop_i[sweep_q];
+      read_valid_q <= sweep_valid;
       read_idx_q   <= sweep_q;
-      hit_valid_q  <= read_valid_q && over && !restart_i[read_idx_q] && !stop_i[read_idx_q];
       hit_idx_q    <= read_idx_q;
-      age_valid_q  <= read_valid_q && elapsed[15] && !restart_i[read_idx_q];
+    end
+  end
+
+  for (genvar c = 0; c < NumCopies; c++) begin : gen_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hit_valid_q[c] <= 1'b0;
+        age_valid_q[c] <= 1'b0;
+      end else begin
+        hit_valid_q[c] <= read_valid_q && over && !read_busy;
+        age_valid_q[c] <= read_valid_q && elapsed_q[15] && !(|(read_hot & restart_i));
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    read_stamp_q <= stamp_q[sweep_q];
-    read_aged_q  <= aged_q[sweep_q];
+    elapsed_q   <= now_ahead - sweep_stamp;
+    read_aged_q <= sweep_aged;
   end
 
-  assign elapsed = now_q - read_stamp_q;
-  assign over = (cmd_timeout_i != '0) && (read_aged_q || elapsed > {1'b0, cmd_timeout_i});
+  assign over = (cmd_timeout_i != '0) && (read_aged_q || elapsed_q > {1'b0, cmd_timeout_i});
 
-  assign report = hit_valid_q && !restart_i[hit_idx_q] && !stop_i[hit_idx_q];
-  assign report_idx = hit_idx_q;
-  assign expire_valid_o = report;
+  assign expire_o = report;
+  assign expire_valid_o = |report;
   assign expire_tag_o = TagWidth'(hit_idx_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); report_armed_a :
+  default disable iff (!rst_ni); ring_onehot_a :
+  assert property ($onehot(sweep_hot_q) && sweep_hot_q[sweep_q]);
+  hit_position_a :
+  assert property (hit_hot[hit_idx_q] && read_hot[read_idx_q]);
+  report_onehot_a :
+  assert property ($onehot0(report) && (!expire_valid_o || report[hit_idx_q]));
+  report_armed_a :
   assert property (expire_valid_o |-> armed_q[hit_idx_q]);
   report_once_a :
   assert property (expire_valid_o |=> !armed_q[$past(hit_idx_q)]);
+  copies_equal_a :
+  assert property (hit_valid_q[NumCopies-1] == hit_valid_q[0]
+                   && age_valid_q[NumCopies-1] == age_valid_q[0]);
   arm_range_a :
   assert property (arm_valid_i |-> 32'(arm_tag_i) < NumTags);
   arm_stopped_a :
   assert property (arm_valid_i |-> stop_i[tag_idx_t'(arm_tag_i)]);
   aged_in_time_a :
-  assert property (read_valid_q && !read_aged_q |-> 32'(elapsed) < 32'h8000 + 2 * NumTags + 4);
+  assert property (read_valid_q && !read_aged_q |-> 32'(elapsed_q) < 32'h8000 + 2 * NumTags + 4);
 `endif
 
 endmodule
