@@ -607,18 +607,17 @@ module mo_tm
   mo_tm_timer #(
       .NumTags(NumTags)
   ) u_timer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tick_cycles_i (glb_cfg_i.tick_cycles),
-      .cmd_timeout_i (glb_cfg_i.cmd_timeout),
-      .tick_o        (tick),
-      .arm_valid_i   (alloc_valid_i && alloc_i.error == ErrNone && !fatal_q),
-      .arm_tag_i     (alloc_i.tag),
-      .restart_i     (restart_q),
-      .stop_i        (timer_stop),
-      .expire_o      (expire),
-      .expire_valid_o(expire_valid),
-      .expire_tag_o  (expire_tag)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tick_cycles_i(glb_cfg_i.tick_cycles),
+      .cmd_timeout_i(glb_cfg_i.cmd_timeout),
+      .tick_o       (tick),
+      .arm_valid_i  (alloc_valid_i && alloc_i.error == ErrNone && !fatal_q),
+      .arm_tag_i    (alloc_i.tag),
+      .restart_i    (restart_q),
+      .stop_i       (timer_stop),
+      .expire_o     (expire),
+      .expire_tag_o (expire_tag)
   );
 
   // ESCALATION
@@ -684,6 +683,8 @@ module mo_tm
   assign fatal_o = fatal_q;
 
   // ERROR LOG
+  assign expire_valid = |expire;
+
   // A command expiry goes out in its own cycle. Slot timeouts and the
   // device-lost verdict wait in pending bits, because expiries come at most
   // one per cycle and only for a bounded run.

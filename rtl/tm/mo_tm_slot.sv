@@ -359,14 +359,37 @@ module mo_tm_slot
   assign none_free_o = none_free_q;
   assign late_o = late_q;
 
+  // The scope results fan out to every tag, so they are registered from the
+  // decision. A decision in the idle state is a device-lost or invalid
+  // outcome, which neither answers nor fails a scope, so the request register
+  // is never read before it is loaded.
+  logic decide_aborts;
+  logic answer_scope_q;
+  logic fail_scope_q;
+
+  assign decide_aborts = decide && tm_func_aborts(req_q.func);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_scope_q <= 1'b0;
+      fail_scope_q   <= 1'b0;
+    end else begin
+      answer_scope_q <= decide_aborts && decide_outcome == TmOutDevice && tm_success(
+          decide_service
+      );
+      fail_scope_q <= decide_aborts && (decide_outcome == TmOutRejected
+          || decide_outcome == TmOutTimedOut
+          || (decide_outcome == TmOutDevice && !tm_success(
+          decide_service
+      )));
+    end
+  end
+
   assign result_o = result_q;
   assign outcome_o = outcome_q;
   assign aborts_o = state_q != SlotIdle && tm_func_aborts(req_q.func);
-  assign answer_scope_o = result_q && aborts_o && outcome_q == TmOutDevice && tm_success(service_q);
-  assign fail_scope_o = result_q && aborts_o && (outcome_q == TmOutRejected
-      || outcome_q == TmOutTimedOut || (outcome_q == TmOutDevice && !tm_success(
-      service_q
-  )));
+  assign answer_scope_o = answer_scope_q;
+  assign fail_scope_o = fail_scope_q;
   assign timeout_o = timeout_q;
 
   // ASSERTIONS
@@ -385,6 +408,17 @@ module mo_tm_slot
   assert property (accept |=> status_o.busy);
   lap_in_walk_a :
   assert property (lap_done_i |-> state_q == SlotWalk);
+  answer_scope_a :
+  assert property (answer_scope_o == (result_o && aborts_o && outcome_q == TmOutDevice
+                   && tm_success(
+      service_q
+  )));
+  fail_scope_a :
+  assert property (fail_scope_o == (result_o && aborts_o && (outcome_q == TmOutRejected
+                   || outcome_q == TmOutTimedOut
+                   || (outcome_q == TmOutDevice && !tm_success(
+      service_q
+  )))));
 `endif
 
 endmodule

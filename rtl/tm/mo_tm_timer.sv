@@ -18,8 +18,7 @@ module mo_tm_timer
     input logic [NumTags-1:0] restart_i,
     input logic [NumTags-1:0] stop_i,
 
-    output logic [NumTags-1:0] expire_o,        // one-hot, for the per-tag flags
-    output logic               expire_valid_o,  // reduced, for the error log
+    output logic [NumTags-1:0] expire_o,     // one-hot
     output tag_t               expire_tag_o
 );
 
@@ -35,6 +34,7 @@ module mo_tm_timer
     if (!rst_ni) begin
       prescale_q <= '0;
       tick_q     <= 1'b0;
+      now_q      <= '0;
     end else begin
       if (prescale_q >= tick_cycles_i - 16'd1) begin
         prescale_q <= '0;
@@ -43,19 +43,25 @@ module mo_tm_timer
         prescale_q <= prescale_q + 16'd1;
         tick_q     <= 1'b0;
       end
+      if (tick_q) begin
+        now_q <= now_q + 16'd1;
+      end
     end
   end
 
-  // The stamp clock keeps its next value ready for the read stage.
-  stamp_t now_plus_q;
+  // The oldest stamp that has not timed out yet is now_q - cmd_timeout_i - 1,
+  // made a cycle ahead from the next value of now_q. A change of the timeout
+  // reaches it a cycle late.
+  stamp_t now_next;
+  stamp_t limit_q;
+
+  assign now_next = tick_q ? now_q + 16'd1 : now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q      <= '0;
-      now_plus_q <= 16'd1;
-    end else if (tick_q) begin
-      now_q      <= now_plus_q;
-      now_plus_q <= now_plus_q + 16'd1;
+      limit_q <= '1;
+    end else begin
+      limit_q <= now_next + ~{1'b0, cmd_timeout_i};
     end
   end
 
@@ -143,17 +149,19 @@ module mo_tm_timer
   // restarted tag is never reported on its old stamp. Allocation needs no
   // cancel of its own, because a tag is only armed while it is stopped, and
   // leaving the arm decode out keeps the allocation inputs off the report.
-  // The read stage takes the age against the time of the next cycle, so the
-  // compare stage holds only the timeout compare.
   stamp_t   sweep_stamp;
   logic     sweep_aged;
   logic     sweep_valid;
   logic     read_busy;
-  stamp_t   now_ahead;
   logic     read_valid_q;
   tag_idx_t read_idx_q;
-  stamp_t   elapsed_q;
+  stamp_t   read_stamp_q;
   logic     read_aged_q;
+  stamp_t   elapsed;
+  // Only the top bit of the difference is read.
+  // verilator lint_off UNUSEDSIGNAL
+  stamp_t   past_limit;
+  // verilator lint_on UNUSEDSIGNAL
   logic     over;
 
   always_comb begin
@@ -166,7 +174,6 @@ module mo_tm_timer
   assign sweep_aged  = |(aged_q & sweep_hot_q);
   assign sweep_valid = |(armed_q & sweep_hot_q & ~busy);
   assign read_busy   = |(read_hot & busy);
-  assign now_ahead   = tick_q ? now_plus_q : now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,20 +194,25 @@ module mo_tm_timer
         age_valid_q[c] <= 1'b0;
       end else begin
         hit_valid_q[c] <= read_valid_q && over && !read_busy;
-        age_valid_q[c] <= read_valid_q && elapsed_q[15] && !(|(read_hot & restart_i));
+        age_valid_q[c] <= read_valid_q && elapsed[15] && !(|(read_hot & restart_i));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    elapsed_q   <= now_ahead - sweep_stamp;
-    read_aged_q <= sweep_aged;
+    read_stamp_q <= sweep_stamp;
+    read_aged_q  <= sweep_aged;
   end
 
-  assign over = (cmd_timeout_i != '0) && (read_aged_q || elapsed_q > {1'b0, cmd_timeout_i});
+  // TIMEOUT COMPARE
+  // The age is below 2^15 until the aged mark is set, so a clear top bit of
+  // past_limit means the age passed the timeout, and a set top bit of the age
+  // means the same. This leaves one subtract and no magnitude compare here.
+  assign elapsed = now_q - read_stamp_q;
+  assign past_limit = limit_q - read_stamp_q;
+  assign over = (cmd_timeout_i != '0) && (read_aged_q || !past_limit[15] || elapsed[15]);
 
   assign expire_o = report;
-  assign expire_valid_o = |report;
   assign expire_tag_o = TagWidth'(hit_idx_q);
 
   // ASSERTIONS
@@ -212,11 +224,15 @@ module mo_tm_timer
   hit_position_a :
   assert property (hit_hot[hit_idx_q] && read_hot[read_idx_q]);
   report_onehot_a :
-  assert property ($onehot0(report) && (!expire_valid_o || report[hit_idx_q]));
+  assert property ($onehot0(report) && ((report & ~hit_hot) == '0));
   report_armed_a :
-  assert property (expire_valid_o |-> armed_q[hit_idx_q]);
+  assert property (report != '0 |-> armed_q[hit_idx_q]);
   report_once_a :
-  assert property (expire_valid_o |=> !armed_q[$past(hit_idx_q)]);
+  assert property (report != '0 |=> !armed_q[$past(hit_idx_q)]);
+  over_exact_a :
+  assert property (read_valid_q && !read_aged_q && $stable(
+      cmd_timeout_i
+  ) |-> over == (cmd_timeout_i != '0 && elapsed > {1'b0, cmd_timeout_i}));
   copies_equal_a :
   assert property (hit_valid_q[NumCopies-1] == hit_valid_q[0]
                    && age_valid_q[NumCopies-1] == age_valid_q[0]);
@@ -225,7 +241,7 @@ module mo_tm_timer
   arm_stopped_a :
   assert property (arm_valid_i |-> stop_i[tag_idx_t'(arm_tag_i)]);
   aged_in_time_a :
-  assert property (read_valid_q && !read_aged_q |-> 32'(elapsed_q) < 32'h8000 + 2 * NumTags + 4);
+  assert property (read_valid_q && !read_aged_q |-> 32'(elapsed) < 32'h8000 + 2 * NumTags + 4);
 `endif
 
 endmodule
