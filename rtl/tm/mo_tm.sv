@@ -204,6 +204,68 @@ module mo_tm
   assign rtt_aborting_valid = tag_err_valid_i[TagErrSrcRx]
       && tag_err_i[TagErrSrcRx].code == ErrRxRttAborting;
 
+  // ERROR INTAKE
+  // The descriptor error of an allocation, the tag errors and the timer expiry
+  // are written to error_q one cycle late, from registers that hold each tag
+  // split into two one-hot halves. This keeps the input tag decodes off the
+  // 256 error registers. All of them take the same delay, so the first error
+  // of a tag is unchanged, and the retire record reads an error still in
+  // intake through a bypass.
+  localparam int unsigned LowWidth = (TagIdxWidth + 1) / 2;
+  localparam int unsigned NumLow = 2 ** LowWidth;
+  localparam int unsigned NumHigh = (NumTags + NumLow - 1) / NumLow;
+
+  typedef struct packed {
+    logic [NumHigh-1:0] high;
+    logic [NumLow-1:0]  low;
+  } split_hot_t;
+
+  function automatic split_hot_t split_hot(input tag_idx_t index);
+    split_hot_t hot;
+    for (int unsigned i = 0; i < NumHigh; i++) begin
+      hot.high[i] = (32'(index) / NumLow) == i;
+    end
+    for (int unsigned i = 0; i < NumLow; i++) begin
+      hot.low[i] = (32'(index) % NumLow) == i;
+    end
+    return hot;
+  endfunction
+
+  logic                          alloc_in_valid_q;
+  split_hot_t                    alloc_in_hot_q;
+  err_code_e                     alloc_in_code_q;
+  logic       [NumTagErrSrc-1:0] err_in_valid_q;
+  split_hot_t [NumTagErrSrc-1:0] err_in_hot_q;
+  tag_t       [NumTagErrSrc-1:0] err_in_tag_q;
+  err_code_e                     err_in_code_q     [NumTagErrSrc];
+  logic                          expire_in_valid_q;
+  split_hot_t                    expire_in_hot_q;
+  tag_t                          expire_in_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_in_valid_q  <= 1'b0;
+      err_in_valid_q    <= '0;
+      expire_in_valid_q <= 1'b0;
+    end else begin
+      alloc_in_valid_q  <= alloc_valid_i;
+      err_in_valid_q    <= err_src_valid;
+      expire_in_valid_q <= expire_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_in_hot_q  <= split_hot(tag_idx_t'(alloc_i.tag));
+    alloc_in_code_q <= alloc_i.error;
+    for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
+      err_in_hot_q[s]  <= split_hot(tag_idx_t'(tag_err_i[s].tag));
+      err_in_tag_q[s]  <= tag_err_i[s].tag;
+      err_in_code_q[s] <= tag_err_i[s].code;
+    end
+    expire_in_hot_q <= split_hot(tag_idx_t'(expire_tag));
+    expire_in_tag_q <= expire_tag;
+  end
+
   // PER-TAG UPDATE
   // Events of several units can name one tag in one cycle, and each flag merges them.
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
@@ -217,6 +279,8 @@ module mo_tm
     err_code_e                     err_code;
     logic       [NumTagErrSrc-1:0] err_tag_hit;
     logic       [NumTagErrSrc-1:0] err_first;
+    logic                          alloc_err_hit;
+    logic                          expire_err_hit;
     logic                          expire_hit;
     logic                          grant_lost_hit;
     logic                          lost_event;
@@ -240,7 +304,8 @@ module mo_tm
     assign open = live_q[t] && !answered_q[t];
 
     for (genvar s = 0; s < NumTagErrSrc; s++) begin : gen_err_src
-      assign err_tag_hit[s] = err_src_valid[s] && tag_err_i[s].tag == TagWidth'(t);
+      assign err_tag_hit[s] = err_in_valid_q[s] && err_in_hot_q[s].high[t/NumLow]
+          && err_in_hot_q[s].low[t%NumLow];
       if (s == 0) begin : gen_first
         assign err_first[s] = err_tag_hit[s];
       end else begin : gen_later
@@ -250,12 +315,16 @@ module mo_tm
 
     // First error source wins when several name this tag together
     assign err_hit = |err_first;
+    assign alloc_err_hit = alloc_in_valid_q && alloc_in_hot_q.high[t/NumLow]
+        && alloc_in_hot_q.low[t%NumLow];
+    assign expire_err_hit = expire_in_valid_q && expire_in_hot_q.high[t/NumLow]
+        && expire_in_hot_q.low[t%NumLow];
 
     always_comb begin
       err_code = ErrNone;
       for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
         if (err_first[s]) begin
-          err_code = err_code_e'(err_code | tag_err_i[s].code);
+          err_code = err_code_e'(err_code | err_in_code_q[s]);
         end
       end
     end
@@ -297,7 +366,6 @@ module mo_tm
         lost_q[t]        <= 1'b0;
         scope_q[t]       <= '0;
         source_q[t]      <= AnsDevice;
-        error_q[t]       <= ErrNone;
       end else if (alloc_hit) begin
         live_q[t]        <= 1'b1;
         sent_q[t]        <= 1'b0;
@@ -305,7 +373,6 @@ module mo_tm
         expired_q[t]     <= 1'b0;
         lost_q[t]        <= 1'b0;
         scope_q[t]       <= '0;
-        error_q[t]       <= alloc_i.error;
         cmd_pending_q[t] <= alloc_i.error == ErrNone;
         // A descriptor that failed its checks is answered here and never sent.
         // While the device is lost a good one is answered too, and the transmit
@@ -330,7 +397,6 @@ module mo_tm
         lost_q[t]        <= 1'b0;
         scope_q[t]       <= '0;
         source_q[t]      <= AnsDevice;
-        error_q[t]       <= ErrNone;
       end else begin
         if (sent_hit) begin
           sent_q[t] <= 1'b1;
@@ -369,12 +435,22 @@ module mo_tm
           retiring_q[t] <= 1'b1;
         end
 
-        if (live_q[t] && error_q[t] == ErrNone) begin
-          if (err_hit) begin
-            error_q[t] <= err_code;
-          end else if (expire_hit) begin
-            error_q[t] <= ErrCmdTimeout;
-          end
+      end
+    end
+
+    // Error intake, a cycle after the events
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        error_q[t] <= ErrNone;
+      end else if (free_hit) begin
+        error_q[t] <= ErrNone;
+      end else if (alloc_err_hit) begin
+        error_q[t] <= alloc_in_code_q;
+      end else if (live_q[t] && error_q[t] == ErrNone) begin
+        if (err_hit) begin
+          error_q[t] <= err_code;
+        end else if (expire_err_hit) begin
+          error_q[t] <= ErrCmdTimeout;
         end
       end
     end
@@ -395,6 +471,8 @@ module mo_tm
     assert property (@(posedge clk_i) disable iff (!rst_ni) free_hit |-> scope_q[t] == '0);
     expired_open_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) expired_q[t] |-> live_q[t]);
+    intake_apart_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_err_hit && free_hit));
 `endif
   end
 
@@ -767,6 +845,25 @@ module mo_tm
       .pick_fields_o(pick_fields)
   );
 
+  // An error still in intake for the picked tag is what error_q would show
+  // in this cycle, found by the same rules as the write.
+  err_code_e pick_error;
+  err_code_e pick_intake;
+
+  always_comb begin
+    pick_intake = ErrNone;
+    if (expire_in_valid_q && expire_in_tag_q == pick_tag) begin
+      pick_intake = ErrCmdTimeout;
+    end
+    for (int s = NumTagErrSrc - 1; s >= 0; s--) begin
+      if (err_in_valid_q[s] && err_in_tag_q[s] == pick_tag) begin
+        pick_intake = err_in_code_q[s];
+      end
+    end
+  end
+
+  assign pick_error = (pick_fields.error != ErrNone) ? pick_fields.error : pick_intake;
+
   assign take = !retire_valid_q || retire_ready_i;
   assign pick = pick_valid && take;
   assign pick_idx = tag_idx_t'(pick_tag);
@@ -786,7 +883,7 @@ module mo_tm
           sq_id: pick_fields.sq_id,
           cmd_id: pick_fields.cmd_id,
           source: pick_fields.source,
-          error: pick_fields.error
+          error: pick_error
       };
     end
   end
@@ -806,6 +903,10 @@ module mo_tm
   assert property (pick |-> !retiring_q[pick_idx]);
   pick_ready_a :
   assert property (pick |-> ready[pick_idx]);
+  pick_not_allocated_a :
+  assert property (pick_valid |-> !(alloc_in_valid_q && split_hot(
+      tag_idx_t'(pick_tag)
+  ) == alloc_in_hot_q));
   free_retiring_a :
   assert property (free_valid_i |-> retiring_q[tag_idx_t'(free_tag_i)]);
   retire_stable_a :
