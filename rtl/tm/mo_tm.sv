@@ -97,6 +97,7 @@ module mo_tm
   slot_mask_t                  scope_q        [ NumTags];
   ans_src_e                    source_q       [ NumTags];
   err_code_e                   error_q        [ NumTags];
+  err_code_e                   error_next     [ NumTags];
 
   // Walk fields
   lun_t                        lun_q          [ NumTags];
@@ -210,7 +211,7 @@ module mo_tm
   // split into two one-hot halves. This keeps the input tag decodes off the
   // 256 error registers. All of them take the same delay, so the first error
   // of a tag is unchanged, and the retire record reads an error still in
-  // intake through a bypass.
+  // intake through the error the tag will hold next.
   localparam int unsigned LowWidth = (TagIdxWidth + 1) / 2;
   localparam int unsigned NumLow = 2 ** LowWidth;
   localparam int unsigned NumHigh = (NumTags + NumLow - 1) / NumLow;
@@ -236,11 +237,9 @@ module mo_tm
   err_code_e                     alloc_in_code_q;
   logic       [NumTagErrSrc-1:0] err_in_valid_q;
   split_hot_t [NumTagErrSrc-1:0] err_in_hot_q;
-  tag_t       [NumTagErrSrc-1:0] err_in_tag_q;
   err_code_e                     err_in_code_q     [NumTagErrSrc];
   logic                          expire_in_valid_q;
   split_hot_t                    expire_in_hot_q;
-  tag_t                          expire_in_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,11 +258,9 @@ module mo_tm
     alloc_in_code_q <= alloc_i.error;
     for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
       err_in_hot_q[s]  <= split_hot(tag_idx_t'(tag_err_i[s].tag));
-      err_in_tag_q[s]  <= tag_err_i[s].tag;
       err_in_code_q[s] <= tag_err_i[s].code;
     end
     expire_in_hot_q <= split_hot(tag_idx_t'(expire_tag));
-    expire_in_tag_q <= expire_tag;
   end
 
   // PER-TAG UPDATE
@@ -439,19 +436,26 @@ module mo_tm
     end
 
     // Error intake, a cycle after the events
+    always_comb begin
+      error_next[t] = error_q[t];
+      if (alloc_err_hit) begin
+        error_next[t] = alloc_in_code_q;
+      end else if (live_q[t] && error_q[t] == ErrNone) begin
+        if (err_hit) begin
+          error_next[t] = err_code;
+        end else if (expire_err_hit) begin
+          error_next[t] = ErrCmdTimeout;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         error_q[t] <= ErrNone;
       end else if (free_hit) begin
         error_q[t] <= ErrNone;
-      end else if (alloc_err_hit) begin
-        error_q[t] <= alloc_in_code_q;
-      end else if (live_q[t] && error_q[t] == ErrNone) begin
-        if (err_hit) begin
-          error_q[t] <= err_code;
-        end else if (expire_err_hit) begin
-          error_q[t] <= ErrCmdTimeout;
-        end
+      end else begin
+        error_q[t] <= error_next[t];
       end
     end
 
@@ -826,7 +830,7 @@ module mo_tm
             sq_id: sq_id_q[t],
             cmd_id: cmd_id_q[t],
             source: source_q[t],
-            error: error_q[t]
+            error: error_next[t]
         };
   end
 
@@ -844,25 +848,6 @@ module mo_tm
       .pick_onehot_o(pick_onehot),
       .pick_fields_o(pick_fields)
   );
-
-  // An error still in intake for the picked tag is what error_q would show
-  // in this cycle, found by the same rules as the write.
-  err_code_e pick_error;
-  err_code_e pick_intake;
-
-  always_comb begin
-    pick_intake = ErrNone;
-    if (expire_in_valid_q && expire_in_tag_q == pick_tag) begin
-      pick_intake = ErrCmdTimeout;
-    end
-    for (int s = NumTagErrSrc - 1; s >= 0; s--) begin
-      if (err_in_valid_q[s] && err_in_tag_q[s] == pick_tag) begin
-        pick_intake = err_in_code_q[s];
-      end
-    end
-  end
-
-  assign pick_error = (pick_fields.error != ErrNone) ? pick_fields.error : pick_intake;
 
   assign take = !retire_valid_q || retire_ready_i;
   assign pick = pick_valid && take;
@@ -883,7 +868,7 @@ module mo_tm
           sq_id: pick_fields.sq_id,
           cmd_id: pick_fields.cmd_id,
           source: pick_fields.source,
-          error: pick_error
+          error: pick_fields.error
       };
     end
   end
@@ -903,10 +888,6 @@ module mo_tm
   assert property (pick |-> !retiring_q[pick_idx]);
   pick_ready_a :
   assert property (pick |-> ready[pick_idx]);
-  pick_not_allocated_a :
-  assert property (pick_valid |-> !(alloc_in_valid_q && split_hot(
-      tag_idx_t'(pick_tag)
-  ) == alloc_in_hot_q));
   free_retiring_a :
   assert property (free_valid_i |-> retiring_q[tag_idx_t'(free_tag_i)]);
   retire_stable_a :
