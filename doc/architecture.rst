@@ -399,15 +399,29 @@ Command timer
 
 A prescaler gives a tick every TICK cycles and a 16-bit tick count. Each tag
 stores the count at allocation and at a restart, and is armed until it is
-answered or reported. The sweeper reads one stamp per cycle, subtracts it from
-the count in the next cycle, and reports the tag in the cycle after if more
-than CMD_TIMEOUT ticks have passed. A restart while the old stamp is still
-in the sweeper cancels that read. A reallocated tag needs no cancel of its
-own, because a tag is stopped while it is not live, and leaving the
-allocation out of the cancel keeps the allocation inputs off the report. The report sets the expired flag, records
-0x44 if the tag has no error yet, and goes to the error log. A lap takes
-NumTags cycles, so at the smallest TICK the sweep and its pipeline add at most
-three cycles past CMD_TIMEOUT + 2 ticks.
+answered or reported. The sweeper reads one stamp per cycle and reports the
+tag two cycles later if more than CMD_TIMEOUT ticks have passed. The sweep
+position is a one-hot ring, and the read and report stages sit one and two
+places behind it, so every tag checks its own restart and stop bits and no
+per-tag register waits on a 256-way select. The compare stage subtracts the
+stamp from the count and from a limit (the count less CMD_TIMEOUT + 1, made a
+cycle ahead), and only the top bits of the two differences are read. A
+restart while the old stamp is still in the sweeper cancels that read. A
+reallocated tag needs no cancel of its own, because a tag is stopped while it
+is not live, and leaving the allocation out of the cancel keeps the
+allocation inputs off the report. The report sets the expired flag and goes
+to the error log in the same cycle, and 0x44 is recorded on the tag a cycle
+later if the tag has no error yet. A lap takes NumTags cycles, so at the
+smallest TICK the sweep and its pipeline add at most three cycles past
+CMD_TIMEOUT + 2 ticks.
+
+The tag's error register is written one cycle after its event for every
+source: the descriptor error of an allocation, the tag errors of the receive
+parser, the DMA and the RTT engine, and the timer. The events are registered
+first with each tag split into two one-hot halves, which keeps the input tag
+decodes off the 256 error registers. The common delay keeps the first error
+of a tag the same, and the retire fields read the error that each tag will
+hold next, so a pick in the cycle of the write still sees it.
 
 The tick count wraps every 65,536 ticks, and a tag can stay armed far longer
 while CMD_TIMEOUT is 0. Each tag therefore has an aged bit, which the sweeper
@@ -445,7 +459,10 @@ ladder are idle and the engine is not fatal. The ladder starts at Abort Task
 for a SCSI command and at Target Reset for a Query or NOP OUT. After each
 result it reads the tag's slot 7 scope bit and answered flag in the result
 cycle, before the scope is released, and steps up only after a failure,
-Reject or timeout with the tag still in scope and unanswered.
+Reject or timeout with the tag still in scope and unanswered. The ladder
+keeps a one-hot copy of its tag for these checks and for the open check
+before each doorbell, so no select on the tag number sits in front of the
+slot.
 
 While the ladder holds a tag, a sticky mark records that the tag was answered
 or freed. The tag number can then belong to another command, so the ladder
