@@ -50,17 +50,23 @@ module mo_tm_timer
   end
 
   // The oldest stamp that has not timed out yet is now_q - cmd_timeout_i - 1,
-  // made a cycle ahead from the next value of now_q. A change of the timeout
-  // reaches it a cycle late.
+  // made a cycle ahead from the next value of now_q, which is kept ready in
+  // now_plus_q so that one adder sits in front of the limit. A change of the
+  // timeout reaches it a cycle late.
+  stamp_t now_plus_q;
   stamp_t now_next;
   stamp_t limit_q;
 
-  assign now_next = tick_q ? now_q + 16'd1 : now_q;
+  assign now_next = tick_q ? now_plus_q : now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q <= '1;
+      now_plus_q <= 16'd1;
+      limit_q    <= '1;
     end else begin
+      if (tick_q) begin
+        now_plus_q <= now_plus_q + 16'd1;
+      end
       limit_q <= now_next + ~{1'b0, cmd_timeout_i};
     end
   end
@@ -229,6 +235,8 @@ module mo_tm_timer
   assert property (report != '0 |-> armed_q[hit_idx_q]);
   report_once_a :
   assert property (report != '0 |=> !armed_q[$past(hit_idx_q)]);
+  now_plus_a :
+  assert property (now_plus_q == now_q + 16'd1);
   over_exact_a :
   assert property (read_valid_q && !read_aged_q && $stable(
       cmd_timeout_i
