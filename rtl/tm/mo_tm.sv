@@ -97,6 +97,7 @@ module mo_tm
   slot_mask_t                  scope_q        [ NumTags];
   ans_src_e                    source_q       [ NumTags];
   err_code_e                   error_q        [ NumTags];
+  err_code_e                   error_next     [ NumTags];
 
   // Walk fields
   lun_t                        lun_q          [ NumTags];
@@ -145,6 +146,7 @@ module mo_tm
 
   // Timer, escalation and device lost
   logic                        tick;
+  logic         [ NumTags-1:0] expire;
   logic                        expire_valid;
   tag_t                        expire_tag;
   logic                        esc_doorbell;
@@ -152,6 +154,7 @@ module mo_tm
   tm_slot_req_t                esc_req;
   logic                        esc_own_valid;
   tag_t                        esc_own_tag;
+  logic         [ NumTags-1:0] esc_own_hot;
   logic                        esc_busy;
   logic                        esc_lost;
   logic                        own_pending;
@@ -202,6 +205,64 @@ module mo_tm
   assign rtt_aborting_valid = tag_err_valid_i[TagErrSrcRx]
       && tag_err_i[TagErrSrcRx].code == ErrRxRttAborting;
 
+  // ERROR INTAKE
+  // The descriptor error of an allocation, the tag errors and the timer expiry
+  // are written to error_q one cycle late, from registers that hold each tag
+  // split into two one-hot halves. This keeps the input tag decodes off the
+  // 256 error registers. All of them take the same delay, so the first error
+  // of a tag is unchanged, and the retire record reads an error still in
+  // intake through the error the tag will hold next.
+  localparam int unsigned LowWidth = (TagIdxWidth + 1) / 2;
+  localparam int unsigned NumLow = 2 ** LowWidth;
+  localparam int unsigned NumHigh = (NumTags + NumLow - 1) / NumLow;
+
+  typedef struct packed {
+    logic [NumHigh-1:0] high;
+    logic [NumLow-1:0]  low;
+  } split_hot_t;
+
+  function automatic split_hot_t split_hot(input tag_idx_t index);
+    split_hot_t hot;
+    for (int unsigned i = 0; i < NumHigh; i++) begin
+      hot.high[i] = (32'(index) / NumLow) == i;
+    end
+    for (int unsigned i = 0; i < NumLow; i++) begin
+      hot.low[i] = (32'(index) % NumLow) == i;
+    end
+    return hot;
+  endfunction
+
+  logic                          alloc_in_valid_q;
+  split_hot_t                    alloc_in_hot_q;
+  err_code_e                     alloc_in_code_q;
+  logic       [NumTagErrSrc-1:0] err_in_valid_q;
+  split_hot_t [NumTagErrSrc-1:0] err_in_hot_q;
+  err_code_e                     err_in_code_q     [NumTagErrSrc];
+  logic                          expire_in_valid_q;
+  split_hot_t                    expire_in_hot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_in_valid_q  <= 1'b0;
+      err_in_valid_q    <= '0;
+      expire_in_valid_q <= 1'b0;
+    end else begin
+      alloc_in_valid_q  <= alloc_valid_i;
+      err_in_valid_q    <= err_src_valid;
+      expire_in_valid_q <= expire_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_in_hot_q  <= split_hot(tag_idx_t'(alloc_i.tag));
+    alloc_in_code_q <= alloc_i.error;
+    for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
+      err_in_hot_q[s]  <= split_hot(tag_idx_t'(tag_err_i[s].tag));
+      err_in_code_q[s] <= tag_err_i[s].code;
+    end
+    expire_in_hot_q <= split_hot(tag_idx_t'(expire_tag));
+  end
+
   // PER-TAG UPDATE
   // Events of several units can name one tag in one cycle, and each flag merges them.
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
@@ -215,6 +276,8 @@ module mo_tm
     err_code_e                     err_code;
     logic       [NumTagErrSrc-1:0] err_tag_hit;
     logic       [NumTagErrSrc-1:0] err_first;
+    logic                          alloc_err_hit;
+    logic                          expire_err_hit;
     logic                          expire_hit;
     logic                          grant_lost_hit;
     logic                          lost_event;
@@ -232,13 +295,14 @@ module mo_tm
     assign done_hit = cmd_done_valid_i && (cmd_done_tag_i == TagWidth'(t));
     assign answer_hit = answer_valid_i && (answer_i.tag == TagWidth'(t));
     assign pick_hit = pick && pick_onehot[t];
-    assign expire_hit = expire_valid && (expire_tag == TagWidth'(t));
+    assign expire_hit = expire[t];
     assign grant_lost_hit = grant_lost_valid_i && (grant_lost_tag_i == TagWidth'(t));
     assign wb_hit = wb_valid && (wb_tag == TagWidth'(t));
     assign open = live_q[t] && !answered_q[t];
 
     for (genvar s = 0; s < NumTagErrSrc; s++) begin : gen_err_src
-      assign err_tag_hit[s] = err_src_valid[s] && tag_err_i[s].tag == TagWidth'(t);
+      assign err_tag_hit[s] = err_in_valid_q[s] && err_in_hot_q[s].high[t/NumLow]
+          && err_in_hot_q[s].low[t%NumLow];
       if (s == 0) begin : gen_first
         assign err_first[s] = err_tag_hit[s];
       end else begin : gen_later
@@ -248,12 +312,16 @@ module mo_tm
 
     // First error source wins when several name this tag together
     assign err_hit = |err_first;
+    assign alloc_err_hit = alloc_in_valid_q && alloc_in_hot_q.high[t/NumLow]
+        && alloc_in_hot_q.low[t%NumLow];
+    assign expire_err_hit = expire_in_valid_q && expire_in_hot_q.high[t/NumLow]
+        && expire_in_hot_q.low[t%NumLow];
 
     always_comb begin
       err_code = ErrNone;
       for (int unsigned s = 0; s < NumTagErrSrc; s++) begin
         if (err_first[s]) begin
-          err_code = err_code_e'(err_code | tag_err_i[s].code);
+          err_code = err_code_e'(err_code | err_in_code_q[s]);
         end
       end
     end
@@ -282,6 +350,8 @@ module mo_tm
     assign restart[t] = tm_fail && open && !lost_now && !answer_hit && !tm_answer && !lose_q;
     assign timer_stop[t] = !live_q[t] || answered_q[t];
 
+    // Allocation and free never name one tag together, and allocation is
+    // checked first to keep its tag decode at the last select of each flag.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         live_q[t]        <= 1'b0;
@@ -293,18 +363,6 @@ module mo_tm
         lost_q[t]        <= 1'b0;
         scope_q[t]       <= '0;
         source_q[t]      <= AnsDevice;
-        error_q[t]       <= ErrNone;
-      end else if (free_hit) begin
-        live_q[t]        <= 1'b0;
-        sent_q[t]        <= 1'b0;
-        answered_q[t]    <= 1'b0;
-        retiring_q[t]    <= 1'b0;
-        cmd_pending_q[t] <= 1'b0;
-        expired_q[t]     <= 1'b0;
-        lost_q[t]        <= 1'b0;
-        scope_q[t]       <= '0;
-        source_q[t]      <= AnsDevice;
-        error_q[t]       <= ErrNone;
       end else if (alloc_hit) begin
         live_q[t]        <= 1'b1;
         sent_q[t]        <= 1'b0;
@@ -312,7 +370,6 @@ module mo_tm
         expired_q[t]     <= 1'b0;
         lost_q[t]        <= 1'b0;
         scope_q[t]       <= '0;
-        error_q[t]       <= alloc_i.error;
         cmd_pending_q[t] <= alloc_i.error == ErrNone;
         // A descriptor that failed its checks is answered here and never sent.
         // While the device is lost a good one is answered too, and the transmit
@@ -327,6 +384,16 @@ module mo_tm
           answered_q[t] <= 1'b0;
           source_q[t]   <= AnsDevice;
         end
+      end else if (free_hit) begin
+        live_q[t]        <= 1'b0;
+        sent_q[t]        <= 1'b0;
+        answered_q[t]    <= 1'b0;
+        retiring_q[t]    <= 1'b0;
+        cmd_pending_q[t] <= 1'b0;
+        expired_q[t]     <= 1'b0;
+        lost_q[t]        <= 1'b0;
+        scope_q[t]       <= '0;
+        source_q[t]      <= AnsDevice;
       end else begin
         if (sent_hit) begin
           sent_q[t] <= 1'b1;
@@ -365,13 +432,30 @@ module mo_tm
           retiring_q[t] <= 1'b1;
         end
 
-        if (live_q[t] && error_q[t] == ErrNone) begin
-          if (err_hit) begin
-            error_q[t] <= err_code;
-          end else if (expire_hit) begin
-            error_q[t] <= ErrCmdTimeout;
-          end
+      end
+    end
+
+    // Error intake, a cycle after the events
+    always_comb begin
+      error_next[t] = error_q[t];
+      if (alloc_err_hit) begin
+        error_next[t] = alloc_in_code_q;
+      end else if (live_q[t] && error_q[t] == ErrNone) begin
+        if (err_hit) begin
+          error_next[t] = err_code;
+        end else if (expire_err_hit) begin
+          error_next[t] = ErrCmdTimeout;
         end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        error_q[t] <= ErrNone;
+      end else if (free_hit) begin
+        error_q[t] <= ErrNone;
+      end else begin
+        error_q[t] <= error_next[t];
       end
     end
 
@@ -391,6 +475,8 @@ module mo_tm
     assert property (@(posedge clk_i) disable iff (!rst_ni) free_hit |-> scope_q[t] == '0);
     expired_open_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) expired_q[t] |-> live_q[t]);
+    intake_apart_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_err_hit && free_hit));
 `endif
   end
 
@@ -603,26 +689,33 @@ module mo_tm
   mo_tm_timer #(
       .NumTags(NumTags)
   ) u_timer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tick_cycles_i (glb_cfg_i.tick_cycles),
-      .cmd_timeout_i (glb_cfg_i.cmd_timeout),
-      .tick_o        (tick),
-      .arm_valid_i   (alloc_valid_i && alloc_i.error == ErrNone && !fatal_q),
-      .arm_tag_i     (alloc_i.tag),
-      .restart_i     (restart_q),
-      .stop_i        (timer_stop),
-      .expire_valid_o(expire_valid),
-      .expire_tag_o  (expire_tag)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tick_cycles_i(glb_cfg_i.tick_cycles),
+      .cmd_timeout_i(glb_cfg_i.cmd_timeout),
+      .tick_o       (tick),
+      .arm_valid_i  (alloc_valid_i && alloc_i.error == ErrNone && !fatal_q),
+      .arm_tag_i    (alloc_i.tag),
+      .restart_i    (restart_q),
+      .stop_i       (timer_stop),
+      .expire_o     (expire),
+      .expire_tag_o (expire_tag)
   );
 
   // ESCALATION
   // The ladder steps up only if its tag is still in the last slot's scope and
-  // unanswered, read in the result cycle before the scope is released.
-  tag_idx_t own_idx;
+  // unanswered, read in the result cycle before the scope is released. Both
+  // checks of the escalated tag read its one-hot copy, so no 256-way select
+  // on the tag number sits in front of the slot doorbell.
+  logic [NumTags-1:0] esc_scope;
+  logic               own_open;
 
-  assign own_idx = tag_idx_t'(esc_own_tag);
-  assign own_pending = scope_q[own_idx][EscSlot] && !answered_q[own_idx];
+  for (genvar t = 0; t < NumTags; t++) begin : gen_esc_scope
+    assign esc_scope[t] = scope_q[t][EscSlot];
+  end
+
+  assign own_pending = |(esc_own_hot & esc_scope & ~answered_q);
+  assign own_open = |(esc_own_hot & live_q & ~answered_q);
 
   mo_tm_esc #(
       .NumTags(NumTags)
@@ -641,12 +734,13 @@ module mo_tm
       .slot_outcome_i  (outcome[EscSlot]),
       .slot_service_i  (tm_status_o[EscSlot].service_resp),
       .own_pending_i   (own_pending),
-      .own_open_i      (live_q[own_idx] && !answered_q[own_idx]),
+      .own_open_i      (own_open),
       .doorbell_o      (esc_doorbell),
       .hold_o          (esc_hold),
       .req_o           (esc_req),
       .own_valid_o     (esc_own_valid),
       .own_tag_o       (esc_own_tag),
+      .own_hot_o       (esc_own_hot),
       .busy_o          (esc_busy),
       .lost_o          (esc_lost)
   );
@@ -671,6 +765,8 @@ module mo_tm
   assign fatal_o = fatal_q;
 
   // ERROR LOG
+  assign expire_valid = |expire;
+
   // A command expiry goes out in its own cycle. Slot timeouts and the
   // device-lost verdict wait in pending bits, because expiries come at most
   // one per cycle and only for a bounded run.
@@ -734,7 +830,7 @@ module mo_tm
             sq_id: sq_id_q[t],
             cmd_id: cmd_id_q[t],
             source: source_q[t],
-            error: error_q[t]
+            error: error_next[t]
         };
   end
 

@@ -18,8 +18,8 @@ module mo_tm_timer
     input logic [NumTags-1:0] restart_i,
     input logic [NumTags-1:0] stop_i,
 
-    output logic expire_valid_o,
-    output tag_t expire_tag_o
+    output logic [NumTags-1:0] expire_o,     // one-hot
+    output tag_t               expire_tag_o
 );
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
@@ -49,30 +49,86 @@ module mo_tm_timer
     end
   end
 
+  // The oldest stamp that has not timed out yet is now_q - cmd_timeout_i - 1,
+  // made a cycle ahead from the next value of now_q, which is kept ready in
+  // now_plus_q so that one adder sits in front of the limit. A change of the
+  // timeout reaches it a cycle late.
+  stamp_t now_plus_q;
+  stamp_t now_next;
+  stamp_t limit_q;
+
+  assign now_next = tick_q ? now_plus_q : now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_plus_q <= 16'd1;
+      limit_q    <= '1;
+    end else begin
+      if (tick_q) begin
+        now_plus_q <= now_plus_q + 16'd1;
+      end
+      limit_q <= now_next + ~{1'b0, cmd_timeout_i};
+    end
+  end
+
   assign tick_o = tick_q;
+
+  // SWEEP POSITION
+  // The sweep moves every cycle, so the read and hit stages sit one and two
+  // places behind it on the same one-hot ring and need no registers of their
+  // own. Each tag checks its own bits against those positions, which keeps the
+  // per-tag flags free of a 256-way select.
+  localparam int unsigned NumCopies = (NumTags + 63) / 64;
+
+  tag_idx_t               sweep_q;
+  logic     [NumTags-1:0] sweep_hot_q;
+  logic     [NumTags-1:0] sweep_hot_next;
+  logic     [NumTags-1:0] read_hot;
+  logic     [NumTags-1:0] hit_hot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q     <= '0;
+      sweep_hot_q <= NumTags'(1);
+    end else begin
+      sweep_q     <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
+      sweep_hot_q <= sweep_hot_next;
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : gen_ring
+    assign sweep_hot_next[t] = sweep_hot_q[(t+NumTags-1)%NumTags];
+    assign read_hot[t] = sweep_hot_q[(t+1)%NumTags];
+    assign hit_hot[t] = sweep_hot_q[(t+2)%NumTags];
+  end
 
   // STAMPS
   // A tag whose age passes half the stamp range is marked aged by the sweep
   // and counts as expired from then on. A lap takes at most 256 ticks, so the
   // mark is set long before the 16-bit difference wraps.
-  stamp_t                 stamp_q     [NumTags];
+  stamp_t                 stamp_q    [  NumTags];
   logic     [NumTags-1:0] armed_q;
   logic     [NumTags-1:0] aged_q;
   logic     [NumTags-1:0] write;
-  logic                   report;
-  tag_idx_t               report_idx;
-  logic                   age_valid_q;
+  logic     [NumTags-1:0] report;
+  logic     [NumTags-1:0] busy;
+  logic                   hit_valid_q[NumCopies];
+  logic                   age_valid_q[NumCopies];
   tag_idx_t               hit_idx_q;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_tag
-    assign write[t] = (arm_valid_i && arm_tag_i == TagWidth'(t)) || restart_i[t];
+    localparam int unsigned Copy = t / 64;
+
+    assign write[t]  = (arm_valid_i && arm_tag_i == TagWidth'(t)) || restart_i[t];
+    assign busy[t]   = restart_i[t] || stop_i[t];
+    assign report[t] = hit_valid_q[Copy] && hit_hot[t] && !busy[t];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         armed_q[t] <= 1'b0;
       end else if (write[t]) begin
         armed_q[t] <= 1'b1;
-      end else if (stop_i[t] || (report && report_idx == tag_idx_t'(t))) begin
+      end else if (stop_i[t] || report[t]) begin
         armed_q[t] <= 1'b0;
       end
     end
@@ -82,7 +138,7 @@ module mo_tm_timer
         aged_q[t] <= 1'b0;
       end else if (write[t]) begin
         aged_q[t] <= 1'b0;
-      end else if (age_valid_q && hit_idx_q == tag_idx_t'(t)) begin
+      end else if (age_valid_q[Copy] && hit_hot[t]) begin
         aged_q[t] <= 1'b1;
       end
     end
@@ -99,54 +155,95 @@ module mo_tm_timer
   // restarted tag is never reported on its old stamp. Allocation needs no
   // cancel of its own, because a tag is only armed while it is stopped, and
   // leaving the arm decode out keeps the allocation inputs off the report.
-  tag_idx_t sweep_q;
+  stamp_t   sweep_stamp;
+  logic     sweep_aged;
+  logic     sweep_valid;
+  logic     read_busy;
   logic     read_valid_q;
   tag_idx_t read_idx_q;
   stamp_t   read_stamp_q;
   logic     read_aged_q;
-  logic     hit_valid_q;
   stamp_t   elapsed;
+  // Only the top bit of the difference is read.
+  // verilator lint_off UNUSEDSIGNAL
+  stamp_t   past_limit;
+  // verilator lint_on UNUSEDSIGNAL
   logic     over;
+
+  always_comb begin
+    sweep_stamp = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      sweep_stamp = sweep_stamp | (stamp_q[t] & {16{sweep_hot_q[t]}});
+    end
+  end
+
+  assign sweep_aged  = |(aged_q & sweep_hot_q);
+  assign sweep_valid = |(armed_q & sweep_hot_q & ~busy);
+  assign read_busy   = |(read_hot & busy);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q      <= '0;
       read_valid_q <= 1'b0;
-      read_idx_q   <= '0;
-      hit_valid_q  <= 1'b0;
-      hit_idx_q    <= '0;
-      age_valid_q  <= 1'b0;
+      read_idx_q   <= tag_idx_t'(NumTags - 1);
+      hit_idx_q    <= tag_idx_t'((2 * NumTags - 2) % NumTags);
     end else begin
-      sweep_q      <= (32'(sweep_q) == NumTags - 1) ? '0 : sweep_q + 1'b1;
-      read_valid_q <= armed_q[sweep_q] && !restart_i[sweep_q] && !stop_i[sweep_q];
+      read_valid_q <= sweep_valid;
       read_idx_q   <= sweep_q;
-      hit_valid_q  <= read_valid_q && over && !restart_i[read_idx_q] && !stop_i[read_idx_q];
       hit_idx_q    <= read_idx_q;
-      age_valid_q  <= read_valid_q && elapsed[15] && !restart_i[read_idx_q];
+    end
+  end
+
+  for (genvar c = 0; c < NumCopies; c++) begin : gen_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hit_valid_q[c] <= 1'b0;
+        age_valid_q[c] <= 1'b0;
+      end else begin
+        hit_valid_q[c] <= read_valid_q && over && !read_busy;
+        age_valid_q[c] <= read_valid_q && elapsed[15] && !(|(read_hot & restart_i));
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    read_stamp_q <= stamp_q[sweep_q];
-    read_aged_q  <= aged_q[sweep_q];
+    read_stamp_q <= sweep_stamp;
+    read_aged_q  <= sweep_aged;
   end
 
+  // TIMEOUT COMPARE
+  // The age is below 2^15 until the aged mark is set, so a clear top bit of
+  // past_limit means the age passed the timeout, and a set top bit of the age
+  // means the same. This leaves one subtract and no magnitude compare here.
   assign elapsed = now_q - read_stamp_q;
-  assign over = (cmd_timeout_i != '0) && (read_aged_q || elapsed > {1'b0, cmd_timeout_i});
+  assign past_limit = limit_q - read_stamp_q;
+  assign over = (cmd_timeout_i != '0) && (read_aged_q || !past_limit[15] || elapsed[15]);
 
-  assign report = hit_valid_q && !restart_i[hit_idx_q] && !stop_i[hit_idx_q];
-  assign report_idx = hit_idx_q;
-  assign expire_valid_o = report;
+  assign expire_o = report;
   assign expire_tag_o = TagWidth'(hit_idx_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_ni); report_armed_a :
-  assert property (expire_valid_o |-> armed_q[hit_idx_q]);
+  default disable iff (!rst_ni); ring_onehot_a :
+  assert property ($onehot(sweep_hot_q) && sweep_hot_q[sweep_q]);
+  hit_position_a :
+  assert property (hit_hot[hit_idx_q] && read_hot[read_idx_q]);
+  report_onehot_a :
+  assert property ($onehot0(report) && ((report & ~hit_hot) == '0));
+  report_armed_a :
+  assert property (report != '0 |-> armed_q[hit_idx_q]);
   report_once_a :
-  assert property (expire_valid_o |=> !armed_q[$past(hit_idx_q)]);
+  assert property (report != '0 |=> !armed_q[$past(hit_idx_q)]);
+  now_plus_a :
+  assert property (now_plus_q == now_q + 16'd1);
+  over_exact_a :
+  assert property (read_valid_q && !read_aged_q && $stable(
+      cmd_timeout_i
+  ) |-> over == (cmd_timeout_i != '0 && elapsed > {1'b0, cmd_timeout_i}));
+  copies_equal_a :
+  assert property (hit_valid_q[NumCopies-1] == hit_valid_q[0]
+                   && age_valid_q[NumCopies-1] == age_valid_q[0]);
   arm_range_a :
   assert property (arm_valid_i |-> 32'(arm_tag_i) < NumTags);
   arm_stopped_a :
