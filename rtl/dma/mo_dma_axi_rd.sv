@@ -71,6 +71,7 @@ module mo_dma_axi_rd
   logic      [ DataReadIds-1:0] data_busy_q;
   read_row_t                    data_base_q    [DataReadIds];
   beat_idx_t                    data_beat_q    [DataReadIds];
+  logic      [   LaneWidth-1:0] data_lane_q    [DataReadIds];  // first byte in the first beat
 
   // ID PICK
   logic                         meta_free_any;
@@ -237,7 +238,9 @@ module mo_dma_axi_rd
   logic                         in_data;
   read_row_t                    in_base;
   beat_idx_t                    in_beat;
+  logic      [   LaneWidth-1:0] in_lane;
   read_row_t                    r_row_q;
+  logic      [   LaneWidth-1:0] r_lane_q;
 
   assign in_data_idx = DataIdxWidth'(r_i.id - AxiIdWidth'(MetaReadIds));
   assign in_data = r_valid_i && ready_q && (r_i.id >= AxiIdWidth'(MetaReadIds));
@@ -245,18 +248,21 @@ module mo_dma_axi_rd
   always_comb begin
     in_base = '0;
     in_beat = '0;
+    in_lane = '0;
     for (int i = 0; i < DataReadIds; i++) begin
       if (in_data_idx == DataIdxWidth'(i)) begin
         in_base = data_base_q[i];
         in_beat = data_beat_q[i];
+        in_lane = data_lane_q[i];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (r_valid_i && ready_q) begin
-      r_q     <= r_i;
-      r_row_q <= in_base + read_row_t'(in_beat);
+      r_q      <= r_i;
+      r_row_q  <= in_base + read_row_t'(in_beat);
+      r_lane_q <= (in_beat == '0) ? in_lane : '0;
     end
   end
 
@@ -301,9 +307,11 @@ module mo_dma_axi_rd
   assign list_beat_o.err = r_err;
   assign list_beat_o.entry = entry_t'(r_q.data[EntryWidth-1:0]);
 
+  // The first beat of a data read is shifted down to the chunk's first byte
+  // before it is stored, which keeps the byte rotate off the Data Out packer.
   assign data_beat_valid_o = r_valid_q && !r_meta;
   assign data_beat_o.row = r_row_q;
-  assign data_beat_o.data = r_q.data;
+  assign data_beat_o.data = r_q.data >> {r_lane_q, 3'b000};
   assign data_beat_o.err = r_err;
 
   // LIST ERROR REPORT
@@ -453,12 +461,14 @@ module mo_dma_axi_rd
       for (int i = 0; i < DataReadIds; i++) begin
         data_beat_q[i] <= '0;
         data_base_q[i] <= '0;
+        data_lane_q[i] <= '0;
       end
     end else begin
       if (data_fire) begin
         data_busy_q[data_free_idx] <= 1'b1;
         data_beat_q[data_free_idx] <= '0;
         data_base_q[data_free_idx] <= data_req_i.base;
+        data_lane_q[data_free_idx] <= data_req_i.addr[LaneWidth-1:0];
       end
       if (in_data) begin
         data_beat_q[in_data_idx] <= in_beat + 1'b1;

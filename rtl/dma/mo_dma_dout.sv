@@ -203,11 +203,11 @@ module mo_dma_dout
   logic                          first_row_q;  // the pick is at the chunk's first row
   chunk_len_t                    cur_left_q;
   read_row_t                     rd_row_q;
-  logic       [   LaneWidth-1:0] pick_lane_q;
   logic       [     LaneWidth:0] pick_room_q;
   logic       [   LaneWidth+1:0] room_ahead_q;  // pick_room_q plus a whole row
   logic                          fits_q;  // cur_left_q fits in the row at the pick
   logic       [     LaneWidth:0] pick_bytes;
+  logic       [AxiStrbWidth-1:0] pick_keep;
   logic                          pick_ready;
   logic                          pick_err;
   logic                          pick_new_req;
@@ -218,8 +218,8 @@ module mo_dma_dout
   logic                          pick_chunk_end;
 
   logic                          r1_valid_q;
-  logic       [   LaneWidth-1:0] r1_lane_q;
   logic       [     LaneWidth:0] r1_bytes_q;
+  logic       [AxiStrbWidth-1:0] r1_keep_q;  // r1_bytes_q as a byte mask
   logic                          r1_zero_q;
   logic                          r1_err_q;
   logic                          r1_last_q;
@@ -256,6 +256,13 @@ module mo_dma_dout
   assign rd_row = rd_row_q;
   assign land_hit = data_beat_valid_i && (data_beat_i.row == rd_row_q);
   assign pick_bytes = fits_q ? (LaneWidth + 1)'(cur_left_q) : pick_room_q;
+
+  always_comb begin
+    for (int i = 0; i < AxiStrbWidth; i++) begin
+      pick_keep[i] = (LaneWidth + 1)'(i) < pick_bytes;
+    end
+  end
+
   assign pick_ready = cur_valid_q && (cur_q.drop || row_hit_q || land_hit);
   assign pick_err = !cur_q.drop && (row_hit_q ? row_hit_err_q : data_beat_i.err);
   assign pick_new_req = cur_q.first && first_row_q;
@@ -295,7 +302,6 @@ module mo_dma_dout
       rd_row_q     <= '0;
       step_row_q   <= read_row_t'(1);
       cur_left_q   <= '0;
-      pick_lane_q  <= '0;
       pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
       room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth);
       fits_q       <= 1'b1;
@@ -306,7 +312,6 @@ module mo_dma_dout
       rd_row_q     <= plan_head.base;
       step_row_q   <= plan_head.base + 1'b1;
       cur_left_q   <= plan_head.len;
-      pick_lane_q  <= load_lane;
       pick_room_q  <= load_room;
       room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth) - (LaneWidth + 2)'(load_lane);
       fits_q       <= plan_head.len <= chunk_len_t'(load_room);
@@ -315,7 +320,6 @@ module mo_dma_dout
       rd_row_q     <= rd_row_q + 1'b1;
       step_row_q   <= step_row_q + 1'b1;
       cur_left_q   <= cur_left_q - chunk_len_t'(pick_room_q);
-      pick_lane_q  <= '0;
       pick_room_q  <= (LaneWidth + 1)'(AxiStrbWidth);
       room_ahead_q <= (LaneWidth + 2)'(2 * AxiStrbWidth);
       fits_q       <= cur_left_q <= chunk_len_t'(room_ahead_q);
@@ -380,8 +384,8 @@ module mo_dma_dout
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
-      r1_lane_q  <= '0;
       r1_bytes_q <= '0;
+      r1_keep_q  <= '0;
       r1_zero_q  <= 1'b0;
       r1_err_q   <= 1'b0;
       r1_last_q  <= 1'b0;
@@ -390,8 +394,8 @@ module mo_dma_dout
       r1_valid_q <= pick_fire;
       r1_land_q  <= land_take;
       if (pick_fire) begin
-        r1_lane_q  <= pick_lane_q;
         r1_bytes_q <= pick_bytes;
+        r1_keep_q  <= pick_keep;
         r1_zero_q  <= cur_q.drop || pick_err;
         r1_err_q   <= cur_q.drop || pick_err;
         r1_last_q  <= cur_q.last && pick_chunk_end;
@@ -414,7 +418,6 @@ module mo_dma_dout
   logic                      emit;
   logic [HoldCountWidth-1:0] emit_bytes;
   logic [HoldCountWidth-1:0] count_mid;
-  logic [  AxiDataWidth-1:0] r1_shifted;
   logic [  AxiDataWidth-1:0] r1_mask;
   logic [   HoldBytes*8-1:0] r1_bits;
   logic [  AxiDataWidth-1:0] emit_mask;
@@ -458,10 +461,15 @@ module mo_dma_dout
     end
   end
 
-  assign r1_shifted = r1_data >> {r1_lane_q, 3'b000};
-  assign r1_mask    = AxiDataWidth'((129'd1 << {r1_bytes_q, 3'b000}) - 129'd1);
-  assign r1_bits    = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_shifted & r1_mask) : '0;
-  assign emit_mask  = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
+  // The read channel has already moved a chunk's first byte to lane 0.
+  always_comb begin
+    for (int i = 0; i < AxiStrbWidth; i++) begin
+      r1_mask[8*i+:8] = {8{r1_keep_q[i]}};
+    end
+  end
+
+  assign r1_bits   = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_data & r1_mask) : '0;
+  assign emit_mask = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
 
   // Bytes above the count are kept at zero, so the new row can be ORed in.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -522,9 +530,9 @@ module mo_dma_dout
   assert property (cur_valid_q && !cur_q.drop && row_hit_q |-> row_hit_err_q == row_err_q[rd_row_q]);
   pick_ahead_a :
   assert property (cur_valid_q |-> fits_q == (cur_left_q <= chunk_len_t'(pick_room_q))
-                   && pick_room_q == (LaneWidth + 1)'(AxiStrbWidth) - {1'b0, pick_lane_q}
-                   && room_ahead_q == (LaneWidth + 2)'(pick_room_q) + (LaneWidth + 2)'(AxiStrbWidth)
-                   && (first_row_q || pick_lane_q == '0));
+                   && pick_room_q == (LaneWidth + 1)'(AxiStrbWidth)
+                                     - (first_row_q ? (LaneWidth + 1)'(cur_q.lane) : '0)
+                   && room_ahead_q == (LaneWidth + 2)'(pick_room_q) + (LaneWidth + 2)'(AxiStrbWidth));
   step_row_a :
   assert property (step_row_q == rd_row_q + 1'b1);
   cur_dead_a :
