@@ -46,6 +46,7 @@ module mo_dma_axi_wr
 
   localparam int unsigned IdIdxWidth = $clog2(DataWriteIds);
   localparam int unsigned OrderDepth = 4;
+  localparam int unsigned CplPassLimit = 8;  // data bursts taken ahead of a waiting entry
 
   typedef struct packed {
     logic      cpl;
@@ -100,25 +101,33 @@ module mo_dma_axi_wr
   end
 
   // AW ISSUE
-  logic                    aw_valid_q;
-  axi_ax_t                 aw_q;
-  logic                    aw_load;
+  logic                    aw_room;
   logic                    order_ready;
   logic                    order_push;
   w_order_t                order_in;
   logic                    cplw_ready;
+  logic                    cpl_can;
+  logic                    burst_can;
+  logic                    cpl_turn;
   logic                    take_cpl;
   logic                    take_burst;
+  logic     [         3:0] cpl_passed_q;
 
   // Completion entries share one ID, so the total is capped separately.
   logic     [AxiIdWidth:0] flight_q;
   logic                    flight_room;
 
   assign flight_room = 32'(flight_q) < NumAxiIds;
-  assign aw_load = !aw_valid_q || aw_ready_i;
-  assign take_cpl = aw_load && flight_room && cpl_valid && order_ready && cplw_ready;
-  assign take_burst    = aw_load && flight_room && !take_cpl && burst_valid_i && id_free_any
-                       && order_ready;
+  assign cpl_can = aw_room && flight_room && cpl_valid && order_ready && cplw_ready;
+  assign burst_can = aw_room && flight_room && burst_valid_i && id_free_any && order_ready;
+
+  // Data and response buffer bursts go ahead of completion entries. A burst
+  // that waits for an ID holds the receive parser, and with it any RTT behind
+  // the answer, while an entry only waits in the completion writer. An entry
+  // passed over CplPassLimit times takes the next turn.
+  assign cpl_turn = cpl_passed_q == 4'(CplPassLimit);
+  assign take_cpl = cpl_can && (!burst_can || cpl_turn);
+  assign take_burst = burst_can && !take_cpl;
   assign cpl_pop = take_cpl;
   assign burst_ready_o = take_burst;
   assign order_push = take_cpl || take_burst;
@@ -127,34 +136,64 @@ module mo_dma_axi_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid_q <= order_push;
+      cpl_passed_q <= '0;
+    end else if (take_cpl) begin
+      cpl_passed_q <= '0;
+    end else if (take_burst && cpl_valid) begin
+      cpl_passed_q <= cpl_passed_q + 1'b1;
+    end
+  end
+
+  // AW OUTPUT SLOTS
+  // Two slots with their own pointers, as on W, so the AW ready moves only the
+  // read side and never reaches the burst handshake of the Data In path.
+  axi_ax_t       aw_slot_q   [2];
+  logic    [1:0] aw_full_q;
+  logic          aw_wr_sel_q;
+  logic          aw_rd_sel_q;
+  logic          aw_pop;
+
+  assign aw_room    = !aw_full_q[aw_wr_sel_q];
+  assign aw_valid_o = aw_full_q[aw_rd_sel_q];
+  assign aw_o       = aw_slot_q[aw_rd_sel_q];
+  assign aw_pop     = aw_valid_o && aw_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_full_q   <= '0;
+      aw_wr_sel_q <= 1'b0;
+      aw_rd_sel_q <= 1'b0;
+    end else begin
+      if (order_push) begin
+        aw_full_q[aw_wr_sel_q] <= 1'b1;
+        aw_wr_sel_q            <= !aw_wr_sel_q;
+      end
+      if (aw_pop) begin
+        aw_full_q[aw_rd_sel_q] <= 1'b0;
+        aw_rd_sel_q            <= !aw_rd_sel_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (order_push) begin
-      aw_q.size  <= AxiSize16;
-      aw_q.burst <= AxiBurstIncr;
-      aw_q.lock  <= 1'b0;
-      aw_q.cache <= 4'b0011;
-      aw_q.prot  <= 3'b000;
-      aw_q.qos   <= 4'h0;
+      aw_slot_q[aw_wr_sel_q].size  <= AxiSize16;
+      aw_slot_q[aw_wr_sel_q].burst <= AxiBurstIncr;
+      aw_slot_q[aw_wr_sel_q].lock  <= 1'b0;
+      aw_slot_q[aw_wr_sel_q].cache <= 4'b0011;
+      aw_slot_q[aw_wr_sel_q].prot  <= 3'b000;
+      aw_slot_q[aw_wr_sel_q].qos   <= 4'h0;
       if (take_cpl) begin
-        aw_q.id   <= CplWriteId;
-        aw_q.addr <= {cpl_head.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
-        aw_q.len  <= 8'd0;
+        aw_slot_q[aw_wr_sel_q].id   <= CplWriteId;
+        aw_slot_q[aw_wr_sel_q].addr <= {cpl_head.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
+        aw_slot_q[aw_wr_sel_q].len  <= 8'd0;
       end else begin
-        aw_q.id   <= id_free_idx;
-        aw_q.addr <= {burst_i.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
-        aw_q.len  <= 8'(burst_i.len);
+        aw_slot_q[aw_wr_sel_q].id   <= id_free_idx;
+        aw_slot_q[aw_wr_sel_q].addr <= {burst_i.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
+        aw_slot_q[aw_wr_sel_q].len  <= 8'(burst_i.len);
       end
     end
   end
-
-  assign aw_o       = aw_q;
-  assign aw_valid_o = aw_valid_q;
 
   // W ORDER
   logic                        order_valid;
@@ -451,6 +490,10 @@ module mo_dma_axi_wr
   assert property (w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o));
   w_slots_a :
   assert property (w_full_q == 2'b11 |-> w_wr_sel_q == w_rd_sel_q);
+  aw_slots_a :
+  assert property (aw_full_q == 2'b11 |-> aw_wr_sel_q == aw_rd_sel_q);
+  cpl_wait_a :
+  assert property (32'(cpl_passed_q) <= CplPassLimit);
   burst_stable_a :
   assert property (burst_valid_i && !burst_ready_o |=> burst_valid_i && $stable(burst_i));
 `endif
