@@ -712,9 +712,15 @@ These stages were added or moved to meet 600 MHz:
   up a cycle ahead. A flag set in that cycle is missed, and the second report
   it can cause is dropped by the error arbiter, which passes only the first
   report of a tag.
-- The Data Out row pick registers the lane and room of its row and whether
-  the rest of the chunk fits in that row, at each load and step. The chunk
-  end and the plan queue pop then wait only for the pick handshake.
+- The Data Out row pick registers the room of its row and whether the rest
+  of the chunk fits in that row, at each load and step. The chunk end and the
+  plan queue pop then wait only for the pick handshake.
+- The read channel shifts the first beat of each Data Out read down to the
+  chunk's first byte before the beat is stored, using a lane kept in the read
+  ID table. The packer then only masks a row, with a byte mask registered at
+  the pick, and shifts it into the hold register.
+- AW leaves the write channel from two output slots, so the AW ready does
+  not reach the burst handshake of the Data In path.
 - The next row of the pick has its own register beside ``rd_row_q``, so the
   lookup of its flags needs no increment.
 - The Data In packet end is formed from registers and the beat, not from the
@@ -880,10 +886,24 @@ Descriptor, list and completion traffic must not delay a Data Out read:
 
 - Data Out reads win the AR port over descriptor and list reads.
 - Ten of the 16 read IDs belong to Data Out reads, so a full set of descriptor
-  and list reads never blocks one.
+  and list reads never blocks one. The plan queue of the Data Out read path
+  holds ten chunks beside the one in the row pick, so all ten IDs can be in
+  flight together.
 - After the first read of a Data Out request, AR stays idle for three cycles.
   Read data of different IDs may interleave beat by beat, and the gap lets the
   first beats of that read return before a later read is due.
+
+Response traffic must not hold the RTT in the receive parser:
+
+- An RTT behind an answer waits until the DMA has taken the answer's response
+  buffer beats. Those beats wait for a write ID when all 16 writes are
+  outstanding, which happens when many answers arrive close together. Data
+  and response buffer bursts therefore take AW ahead of completion entries,
+  which only wait in the completion writer. An entry passed over eight times
+  takes the next turn, so entries are never starved.
+- With completion entries first, ``perf_write_latency_busy`` missed its
+  target on 4 of 8 seed and order runs (up to 246 cycles), always with the
+  RTT held in the receive parser.
 
 Read data can still wait behind older reads that the memory returns first, and
 a segment waits for a packet that the transmit builder has already started.

@@ -399,8 +399,12 @@ each fix was checked by the test that found it.
        most 15 reads are outstanding. The Data Out plan queue holds 8 chunks
        beside the one in the row pick.
      - minor
-     - None yet. A queue of 9 or 10 chunks reaches 16 reads, but the first
-       read of a new grant then waits behind reads in flight and
-       ``perf_write_latency_busy`` misses its target (207 cycles against
-       175). Listed in the README's known issues.
-     - ``axi_reads_full`` (known issue)
+     - The plan queue holds one chunk per Data Out read ID. The deeper queue
+       had moved ``perf_write_latency_busy`` past its target (207 cycles
+       against 175), but not through the Data Out reads. The RTT waited in
+       the receive parser behind answers whose response buffer bursts found
+       all 16 write IDs taken, mostly by completion entries. The landed RTL
+       failed the same way on other seeds (241 to 246 cycles). Data and
+       response buffer bursts now take AW ahead of completion entries, and
+       an entry passed over eight times takes the next turn.
+     - ``axi_reads_full``, ``perf_write_latency_busy``

@@ -191,7 +191,7 @@ tests that reach them in the last full run.
      - ``axi_reads_full_c``, ``axi_writes_full_c``, ``axi_read_error_c``,
        ``axi_write_error_c``, ``burst_split_4k_c``
      - ``perf_write_latency_busy``, ``axi_errors``, ``dout_read_error``, the
-       ``perf_*`` tests. 16 reads outstanding are not reached
+       ``perf_*`` tests, ``axi_reads_full``
    * - Interrupts and reset
      - ``irq_upper_queue_c``, ``coalesce_count_1_c``,
        ``coalesce_count_255_c``, ``coalesce_timer_c``,
@@ -239,12 +239,8 @@ then and passes now. The test reads 0x25 back from ERR_LOG, the condition of
 the point, but coverage has not been run again since. The other three are
 listed with their reasons in ``dv/coverage/known_misses``:
 
-- ``axi_reads_full_c``. ``axi_reads_full`` fails on it, because at most 9
-  Data Out reads and 6 descriptor and list reads are ever open at once. The
-  Data Out plan queue holds 8 chunks beside the one in the row pick. A queue
-  of 9 or 10 reaches 16 reads, but delays the first read of a new grant past
-  the target of ``perf_write_latency_busy`` (207 cycles with in-order
-  returns).
+- ``axi_reads_full_c``. ``axi_reads_full`` failed on it then, with at most 9
+  Data Out reads open. It passes now, but coverage has not been run again.
 
 - ``rx_data_in_32mib_end_c`` and ``tx_data_out_32mib_end_c``. Only
   ``xfer_32mib`` moves 32 MiB. It needs 4.7 million cycles, so it runs in the

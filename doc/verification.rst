@@ -377,9 +377,9 @@ Cover points 92 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 
 The four points that were missed are described in the cover-point table of
-``doc/test_plan.rst``. The two 32 MiB points and
-``axi_reads_full_c`` stay in ``dv/coverage/known_misses``, and
-``err_list_entry_c`` left it when its test passed. The 32 MiB points need
+``doc/test_plan.rst``. The two 32 MiB points stay in
+``dv/coverage/known_misses``, and ``err_list_entry_c`` and
+``axi_reads_full_c`` left it when their tests passed. The 32 MiB points need
 ``xfer_32mib``, which runs in the second simulator only and was not part of
 this run. We ran it once alone on the instrumented top level, outside
 ``make coverage``. It passed in 26 minutes (4.7 million cycles) and hit both

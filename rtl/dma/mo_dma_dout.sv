@@ -156,9 +156,11 @@ module mo_dma_dout
   logic  plan_pop;
   plan_t plan_head;
 
+  // One entry per Data Out read ID. With the chunk in the row pick that is one
+  // more than the IDs, so the IDs and not the queue bound the reads in flight.
   mo_fifo #(
       .data_t(plan_t),
-      .Depth (8)
+      .Depth (DataReadIds)
   ) u_plan_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -185,7 +185,9 @@ left the table when its line was rewritten, and m031 was drawn in its place.
 
 Coverage (`make coverage`, the whole test list and the unit benches): 98.1%
 of RTL lines and 97.0% of branches, 93 of the 96 cover points of
-`dv/coverage/points.tsv`, with the other three in `dv/coverage/known_misses`.
+`dv/coverage/points.tsv`. Of the other three, `axi_reads_full_c` belongs to
+`axi_reads_full`, which passes now but has not been through a coverage run,
+and the two 32 MiB points are in `dv/coverage/known_misses`.
 
 `bash .ci/run` on a clean clone passed in 1,273 s on 8 cores, beside layout
 runs that kept the load average near 20. 111 instrumented unit and top-level
@@ -257,15 +259,11 @@ The same unit passed layout on the RTL before the wait bits were added.
   transmit stream, so with Data Out streaming its first beat can leave about
   DOUT_SEG/8 cycles after the 300-cycle walk, as the specification allows
   (`tm_lu_reset_write_stream` measures 8,185 cycles at 64 KiB segments).
-- Three cover points are not reached in the coverage run
-  (`dv/coverage/known_misses`). 16 AXI reads are never outstanding at once
-  (`axi_reads_full` sees at most 9 Data Out reads and 6 descriptor and list
-  reads). Data In and Data Out ending at 32 MiB are reached only by
-  `xfer_32mib`, which runs in the second simulator outside the coverage run.
-- `axi_reads_full` fails. The Data Out plan queue holds 8 chunks beside the
-  one in the row pick, which caps Data Out reads at 9 of their 10 IDs. A
-  queue of 9 or 10 reaches 16 reads, but then `perf_write_latency_busy`
-  misses its target (207 cycles with in-order returns, target 175).
+- Two cover points are not reached in the coverage run
+  (`dv/coverage/known_misses`). Data In and Data Out ending at 32 MiB are
+  reached only by `xfer_32mib`, which runs in the second simulator outside
+  the coverage run. Coverage has not been run again since `axi_reads_full`
+  passes.
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
   simulator from `dv/tests/testlist_long` (in `make ci` through
   `make test-sim`), and the coverage figures do not include it.
