@@ -75,6 +75,54 @@ module mo_rtt
                                               : ReqSlotWidth'(tail >> SlotShift);
   endfunction
 
+  // SEGMENT ARITHMETIC
+  // A segment step is at most 18 bits wide (twice DOUT_SEG). The sums ahead of
+  // the cursor are kept with only their low 18 bits added and the carry or
+  // borrow into the upper bits held beside them, and the upper bits take it
+  // when the sum is next used. No stage then holds more than an 18-bit add.
+  localparam int unsigned StepWidth = DoutSegWidth + 1;
+  localparam int unsigned HighWidth = LenWidth - StepWidth;
+
+  typedef logic [StepWidth-1:0] step_t;
+
+  // Sum with its upper bits not yet carried into
+  typedef struct packed {
+    logic [HighWidth-1:0] high;
+    logic                 carry;  // borrow for a remainder
+    step_t                low;
+  } part_t;
+
+  function automatic part_t part_add(input len_t base, input step_t step);
+    part_t part;
+    part.high = base[LenWidth-1:StepWidth];
+    {part.carry, part.low} = {1'b0, base[StepWidth-1:0]} + {1'b0, step};
+    return part;
+  endfunction
+
+  function automatic part_t part_sub(input len_t base, input step_t step);
+    part_t part;
+    part.high = base[LenWidth-1:StepWidth];
+    {part.carry, part.low} = {1'b0, base[StepWidth-1:0]} - {1'b0, step};
+    return part;
+  endfunction
+
+  function automatic len_t sum_of(input part_t part);
+    return {part.high + HighWidth'(part.carry), part.low};
+  endfunction
+
+  function automatic len_t rem_of(input part_t part);
+    return {part.high - HighWidth'(part.carry), part.low};
+  endfunction
+
+  // A remainder's upper bits are non-zero unless they equal the borrow.
+  function automatic logic rem_above(input part_t part, input step_t step);
+    return (part.high != HighWidth'(part.carry)) || (part.low > step);
+  endfunction
+
+  function automatic logic len_above(input len_t base, input step_t step);
+    return (|base[LenWidth-1:StepWidth]) || (base[StepWidth-1:0] > step);
+  endfunction
+
   // TAG STOP VECTOR
   logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
@@ -83,13 +131,8 @@ module mo_rtt
   tag_t               fail_tag;
   logic [NumTags-1:0] fail_set;
   tag_t               cur_tag_q;
-  // Copies of cur_tag_q for the tag decode and the stop lookup, each of which
-  // loads every bit with a 256-way tree. The keep stops synthesis from joining
-  // them with cur_tag_q.
-  (* keep *)
-  tag_t               cur_tag_mark_q;
-  (* keep *)
-  tag_t               cur_tag_stop_q;
+  tag_t               cur_tag_mark_q;  // copy for the fail mark
+  tag_t               cur_tag_stop_q;  // copy for the stop lookup
   logic               empty_open;
   logic               cur_query_q;
 
@@ -184,11 +227,13 @@ module mo_rtt
   );
 
   // GRANT CURSOR
-  // The next offset and remainder are kept one segment ahead, so a segment opens
-  // without a 32-bit add or compare in its path. A load and a segment step each
-  // write their own sum registers, and a registered flag selects between them.
-  // The late open and load decisions then only enable registers and never steer
-  // an adder, which synthesis would otherwise share between the two cases.
+  // The cursor holds the open segment and the sums of the one after it. A load
+  // writes the sums of the next two segments to load_*, and every step writes
+  // those of the segment after the one it opens to step_*. The first step
+  // copies them from load_* and each later step adds one segment to step_*,
+  // so every adder starts from a register. No register takes both a load sum
+  // and a step sum, because synthesis would share one adder behind the late
+  // load select.
   lun_t                        cur_lun_q;
   seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
   seg_len_t                    cur_len_q;  // length of the segment that opens next
@@ -196,39 +241,44 @@ module mo_rtt
   len_t                        cur_off_q;
   len_t                        cur_rem_q;
   logic                        cur_loaded_q;  // no segment opened since the load
-  len_t                        load_off_next_q;
-  len_t                        load_rem_next_q;
+  part_t                       load_off_next_q;
+  part_t                       load_rem_next_q;
   logic                        load_more_q;
-  len_t                        step_off_next_q;
-  len_t                        step_rem_next_q;
+  part_t                       load_off_two_q;
+  part_t                       load_rem_two_q;
+  logic                        load_more_two_q;
+  part_t                       step_off_next_q;
+  part_t                       step_rem_next_q;
   logic                        step_more_q;
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
+  step_t                       load_step;
+  step_t                       load_step_two;
   logic                        load_more;
-  seg_len_t                    head_seg;
-  len_t                        head_off_next;
-  len_t                        head_rem_next;
-  logic                        head_more;
-  len_t                        direct_off_next;
-  len_t                        direct_rem_next;
-  logic                        direct_more;
-  logic                        step_more;
+  logic                        load_more_after;  // more after the first segment
   seg_len_t                    load_len;
+  logic     [ReqSlotWidth-1:0] load_slots;
+  logic     [ReqSlotWidth-1:0] load_seg_slots;
+  logic     [ReqSlotWidth-1:0] load_count_slots;
+  step_t                       step_seg;
+  part_t                       step_off_part;
+  part_t                       step_rem_part;
+  logic                        step_rem_more;
+  logic                        step_more;
   seg_len_t                    step_len;
+  logic     [ReqSlotWidth-1:0] step_slots;
+  logic     [ReqSlotWidth-1:0] step_seg_slots;
+  logic     [ReqSlotWidth-1:0] step_rem_slots;
   logic                        cur_stop_q;  // stop of cur_tag_q
   logic                        cur_finish;
   logic                        cur_free;
   logic                        cur_load;
   logic                        open_fire;
 
-  assign cur_off_next = cur_loaded_q ? load_off_next_q : step_off_next_q;
-  assign cur_rem_next = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
+  assign cur_off_next = cur_loaded_q ? sum_of(load_off_next_q) : sum_of(step_off_next_q);
+  assign cur_rem_next = cur_loaded_q ? rem_of(load_rem_next_q) : rem_of(step_rem_next_q);
   assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
-  assign load_more    = grant_head_valid ? head_more : direct_more;
-  assign step_more    = cur_rem_next > len_t'(cur_seg_q);
-  assign load_len     = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
-  assign step_len     = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
 
   assign cur_finish   = open_fire && (empty_open || !cur_more);
   assign cur_free     = !cur_valid_q || cur_finish;
@@ -245,33 +295,56 @@ module mo_rtt
 
   // STOP LOOKUP
   // The stop flag of the current grant is looked up a cycle ahead, from the
-  // next state of the stop vector, for the grant being loaded or the one kept.
-  // The tag-indexed mux then stays off the cursor adders and the grant pop.
-  logic [NumTags-1:0] stop_next;
+  // next state of the stop vector, for the queue head, a direct grant and the
+  // grant kept, and the load only picks a result. The two tag marks are
+  // compared with the tag instead of being decoded into the vector first.
+  logic [NumTags-1:0] stop_base;
+  logic               stop_head;
+  logic               stop_direct;
+  logic               stop_kept;
 
-  assign stop_next = answered_i | aborting_i | failed_q | fail_set;
+  function automatic logic stop_of(input tag_t tag);
+    return stop_base[tag[TagIdxWidth-1:0]] || (fail_valid && (fail_tag == tag))
+        || (empty_open && !cur_query_q && (cur_tag_mark_q == tag));
+  endfunction
+
+  assign stop_base   = answered_i | aborting_i | failed_q;
+  assign stop_head   = stop_of(grant_head.grant.tag);
+  assign stop_direct = stop_of(grant_i.tag);
+  assign stop_kept   = stop_of(cur_tag_stop_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_stop_q <= 1'b0;
     end else if (cur_load) begin
-      cur_stop_q <= stop_next[grant_next.grant.tag[TagIdxWidth-1:0]];
+      cur_stop_q <= grant_head_valid ? stop_head : stop_direct;
     end else if (cur_valid_q) begin
-      cur_stop_q <= stop_next[cur_tag_stop_q[TagIdxWidth-1:0]];
+      cur_stop_q <= stop_kept;
     end
   end
 
   // LOAD SUMS
-  // The load sums are formed for the queue head and for a direct grant apart,
-  // and the head valid flag only picks a result, so it stays off the adders.
-  // A direct grant is never a Query write.
-  assign head_seg        = grant_head.query ? QuerySegBytes : max_seg_q;
-  assign head_off_next   = grant_head.grant.offset + len_t'(head_seg);
-  assign head_rem_next   = grant_head.grant.count - len_t'(head_seg);
-  assign head_more       = grant_head.grant.count > len_t'(head_seg);
-  assign direct_off_next = grant_i.offset + len_t'(max_seg_q);
-  assign direct_rem_next = grant_i.count - len_t'(max_seg_q);
-  assign direct_more     = grant_i.count > len_t'(max_seg_q);
+  // A direct grant is never a Query write. Slot counts of both length
+  // outcomes are formed before the compare picks one.
+  assign load_step = step_t'(grant_seg);
+  assign load_step_two = {grant_seg, 1'b0};
+  assign load_more = len_above(grant_next.grant.count, load_step);
+  assign load_more_after = len_above(grant_next.grant.count, load_step_two);
+  assign load_len = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
+  assign load_seg_slots = first_slots(grant_seg);
+  assign load_count_slots = first_slots(grant_next.grant.count[DoutSegWidth-1:0]);
+  assign load_slots = load_more ? load_seg_slots : load_count_slots;
+
+  // STEP SUMS
+  assign step_seg = step_t'(cur_seg_q);
+  assign step_off_part = part_add(sum_of(step_off_next_q), step_seg);
+  assign step_rem_part = part_sub(rem_of(step_rem_next_q), step_seg);
+  assign step_rem_more = rem_above(step_rem_next_q, step_seg);
+  assign step_more = cur_loaded_q ? load_more_two_q : step_rem_more;
+  assign step_len = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
+  assign step_seg_slots = first_slots(cur_seg_q);
+  assign step_rem_slots = first_slots(cur_rem_next[DoutSegWidth-1:0]);
+  assign step_slots = step_more ? step_seg_slots : step_rem_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,22 +367,23 @@ module mo_rtt
       cur_rem_q       <= grant_next.grant.count;
       cur_seg_q       <= grant_seg;
       cur_len_q       <= load_len;
-      cur_slots_q     <= first_slots(load_len);
-      load_off_next_q <= grant_head_valid ? head_off_next : direct_off_next;
-      load_rem_next_q <= grant_head_valid ? head_rem_next : direct_rem_next;
+      cur_slots_q     <= load_slots;
+      load_off_next_q <= part_add(grant_next.grant.offset, load_step);
+      load_rem_next_q <= part_sub(grant_next.grant.count, load_step);
       load_more_q     <= load_more;
+      load_off_two_q  <= part_add(grant_next.grant.offset, load_step_two);
+      load_rem_two_q  <= part_sub(grant_next.grant.count, load_step_two);
+      load_more_two_q <= load_more_after;
     end else if (open_fire) begin
       cur_off_q   <= cur_off_next;
       cur_rem_q   <= cur_rem_next;
       cur_len_q   <= step_len;
-      cur_slots_q <= first_slots(step_len);
+      cur_slots_q <= step_slots;
     end
 
-    // Also written when a load takes over in the same cycle, so the step sums
-    // never depend on the load decision.
     if (open_fire) begin
-      step_off_next_q <= cur_off_next + len_t'(cur_seg_q);
-      step_rem_next_q <= cur_rem_next - len_t'(cur_seg_q);
+      step_off_next_q <= cur_loaded_q ? load_off_two_q : step_off_part;
+      step_rem_next_q <= cur_loaded_q ? load_rem_two_q : step_rem_part;
       step_more_q     <= step_more;
     end
   end
@@ -317,60 +391,72 @@ module mo_rtt
   // SEGMENT AND REQUEST ISSUE
   localparam int unsigned ReqCountWidth = LenWidth - ReqShift;
 
-  logic                            seg_active_q;
-  seg_len_t                        seg_rem_q;
-  seg_len_t                        seg_rem_next;
-  logic         [ReqSlotWidth-1:0] seg_slots_q;  // slots of the next request
-  len_t                            seg_off_q;
-  tag_t                            seg_tag_q;
-  seg_id_t                         seg_sid_q;
-  seg_id_t                         seg_id_q;
-  logic         [  SpaceWidth-1:0] space_q;
-  logic         [  SpaceWidth-1:0] release_slots;
+  logic                             seg_active_q;
+  logic                             seg_active_pick_q;  // copy that steers the request fields
+  seg_len_t                         seg_rem_q;
+  seg_len_t                         seg_rem_next;
+  logic         [ ReqSlotWidth-1:0] seg_slots_q;  // slots of the next request
+  len_t                             seg_off_q;
+  tag_t                             seg_tag_q;
+  seg_id_t                          seg_sid_q;
+  seg_id_t                          seg_id_q;
+  logic         [   SpaceWidth-1:0] space_q;
+  logic         [   SpaceWidth-1:0] release_slots;
   // Both space outcomes are kept as nets. Synthesis otherwise folds the issue
   // select into the subtrahend, and the late issue then waits on the adder.
   (* keep *)
-  logic         [  SpaceWidth-1:0] space_kept;
+  logic         [   SpaceWidth-1:0] space_kept;
   (* keep *)
-  logic         [  SpaceWidth-1:0] space_taken;
-  logic                            at_boundary;
-  seg_len_t                        new_len;
-  seg_len_t                        req_rem;
-  len_t                            req_off;
-  logic                            req_big;
-  logic         [ ReqLenWidth-1:0] req_len;
-  logic         [ReqSlotWidth-1:0] req_slots;
-  logic                            req_last;
-  logic                            out_free;
-  logic                            can_issue;
-  logic                            issue;
-  logic                            seg_open;
-  logic                            seg_push_ready;
-  seg_rec_t                        seg_push;
-  logic                            req_push_ready;
-  req_rec_t                        req_push;
-  logic                            dout_rd_valid_q;
-  dout_rd_req_t                    dout_rd_q;
+  logic         [   SpaceWidth-1:0] space_taken;
+  logic                             at_boundary;
+  seg_len_t                         new_len;
+  seg_len_t                         req_rem;
+  len_t                             req_off;
+  logic                             req_big;
+  logic         [  ReqLenWidth-1:0] req_len;
+  logic         [ ReqSlotWidth-1:0] req_slots;
+  logic                             req_last;
+  logic                             out_free;
+  logic                             can_issue;
+  logic                             space_open;
+  logic                             space_next;
+  logic         [ReqCountWidth-1:0] req_page;
+  logic         [ReqCountWidth-1:0] seg_page_next;
+  logic         [ReqCountWidth-1:0] cur_page_next;
+  logic                             issue;
+  logic                             seg_open;
+  logic                             seg_push_ready;
+  seg_rec_t                         seg_push;
+  logic                             req_push_ready;
+  req_rec_t                         req_push;
+  logic                             dout_rd_valid_q;
+  dout_rd_req_t                     dout_rd_q;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
   assign new_len = cur_len_q;
 
   // The first request of a segment leaves in the cycle the segment opens.
-  assign req_rem = seg_active_q ? seg_rem_q : new_len;
-  assign req_off = seg_active_q ? seg_off_q : cur_off_q;
+  assign req_rem = seg_active_pick_q ? seg_rem_q : new_len;
+  assign req_off = seg_active_pick_q ? seg_off_q : cur_off_q;
   assign req_big = |req_rem[DoutSegWidth-1:ReqShift];
   assign req_len = req_big ? ReqLenWidth'(ReqBytes) : ReqLenWidth'(req_rem[ReqShift-1:0]);
   // Slot counts are registered with the lengths, so the space check and the
   // space update start from flip-flops.
-  assign req_slots = seg_active_q ? seg_slots_q : cur_slots_q;
+  assign req_slots = seg_active_pick_q ? seg_slots_q : cur_slots_q;
   assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
   assign seg_rem_next = {req_rem[DoutSegWidth-1:ReqShift] - 1'b1, req_rem[ReqShift-1:0]};
+  assign seg_page_next = seg_off_q[LenWidth-1:ReqShift] + ReqCountWidth'(1);
+  assign cur_page_next = cur_off_q[LenWidth-1:ReqShift] + ReqCountWidth'(1);
+  assign req_page = seg_active_pick_q ? seg_page_next : cur_page_next;
 
   assign space_kept = space_q + release_slots;
   assign space_taken = space_kept - SpaceWidth'(req_slots);
 
+  // Both space checks are made before the segment state picks one.
+  assign space_open = space_q >= SpaceWidth'(cur_slots_q);
+  assign space_next = space_q >= SpaceWidth'(seg_slots_q);
   assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
-  assign can_issue = out_free && req_push_ready && (space_q >= SpaceWidth'(req_slots));
+  assign can_issue = out_free && req_push_ready && (seg_active_q ? space_next : space_open);
   assign seg_open = at_boundary && !cur_stop_q && seg_push_ready && can_issue;
   assign issue = seg_open || (seg_active_q && can_issue);
   assign empty_open = at_boundary && cur_stop_q && seg_push_ready;
@@ -388,20 +474,22 @@ module mo_rtt
   end
 
   always_comb begin
-    req_push.seg_id = seg_active_q ? seg_sid_q : seg_id_q;
-    req_push.tag = seg_active_q ? seg_tag_q : cur_tag_q;
+    req_push.seg_id = seg_active_pick_q ? seg_sid_q : seg_id_q;
+    req_push.tag = seg_active_pick_q ? seg_tag_q : cur_tag_q;
     req_push.seg_end = req_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seg_active_q <= 1'b0;
+      seg_active_pick_q <= 1'b0;
       seg_id_q <= '0;
       space_q <= SpaceWidth'(UsableSlots);
       dout_rd_valid_q <= 1'b0;
     end else begin
       if (issue) begin
         seg_active_q <= !req_last;
+        seg_active_pick_q <= !req_last;
       end
       if (open_fire) begin
         seg_id_q <= seg_id_q + 1'b1;
@@ -421,7 +509,7 @@ module mo_rtt
     if (issue) begin
       seg_rem_q <= seg_rem_next;
       seg_slots_q <= first_slots(seg_rem_next);
-      seg_off_q <= {req_off[LenWidth-1:ReqShift] + ReqCountWidth'(1), req_off[ReqShift-1:0]};
+      seg_off_q <= {req_page, req_off[ReqShift-1:0]};
       dout_rd_q.tag <= req_push.tag;
       dout_rd_q.offset <= req_off;
       dout_rd_q.length <= len_t'(req_len);
@@ -520,6 +608,16 @@ module mo_rtt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  len_t load_off_one;
+  len_t load_rem_one;
+  len_t load_off_two;
+  len_t load_rem_two;
+
+  assign load_off_one = sum_of(load_off_next_q);
+  assign load_rem_one = rem_of(load_rem_next_q);
+  assign load_off_two = sum_of(load_off_two_q);
+  assign load_rem_two = rem_of(load_rem_two_q);
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); grant_nonzero_a :
@@ -555,6 +653,12 @@ module mo_rtt
   assert property (cur_valid_q |-> cur_stop_q == stop[cur_tag_q[TagIdxWidth-1:0]]);
   tag_copies_a :
   assert property (cur_valid_q |-> cur_tag_mark_q == cur_tag_q && cur_tag_stop_q == cur_tag_q);
+  cursor_two_ahead_a :
+  assert property (cur_valid_q && cur_loaded_q |-> load_off_two == load_off_one + len_t'(cur_seg_q)
+                   && load_rem_two == load_rem_one - len_t'(cur_seg_q)
+                   && (!load_more_q || load_more_two_q == (load_rem_one > len_t'(cur_seg_q))));
+  active_copy_a :
+  assert property (seg_active_pick_q == seg_active_q);
   lost_no_pile_a :
   assert property (!(lost_wait_q && open_lost && read_lost));
 `endif

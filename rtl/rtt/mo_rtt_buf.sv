@@ -273,6 +273,10 @@ module mo_rtt_buf
   logic                              dout_seg_valid_q;
   dout_seg_t                         dout_seg_q;
   logic                              rd_upper;
+  logic                              beats_in_two;  // beats_left_q <= 2
+  logic                              beats_in_four;  // beats_left_q <= 4
+  logic                              avail_one;
+  logic                              avail_two;
   logic                              two_slots;
   logic      [                  1:0] row_slots;
   logic      [RowWordCountWidth-1:0] row_cap;
@@ -316,16 +320,21 @@ module mo_rtt_buf
   assign drop_tag_o = head.tag;
 
   // Row reads while streaming
+  // The row end is found by comparing the beats left with both row sizes at
+  // once, so no compare waits on the picked size.
   assign rd_upper = rd_slot_q[0];
-  assign two_slots = !rd_upper && (beats_left_q > SegBeatWidth'(2));
+  assign beats_in_two = beats_left_q <= SegBeatWidth'(2);
+  assign beats_in_four = beats_left_q <= SegBeatWidth'(RowWords);
+  assign two_slots = !rd_upper && !beats_in_two;
   assign row_slots = two_slots ? 2'd2 : 2'd1;
   assign row_cap = rd_upper ? RowWordCountWidth'(2) : RowWordCountWidth'(RowWords);
-  assign row_words = (beats_left_q < SegBeatWidth'(row_cap)) ? RowWordCountWidth'(beats_left_q)
-                                                             : row_cap;
-  assign row_seg_last = (beats_left_q == SegBeatWidth'(row_words));
+  assign row_seg_last = rd_upper ? beats_in_two : beats_in_four;
+  assign row_words = row_seg_last ? RowWordCountWidth'(beats_left_q) : row_cap;
   assign row_room = (row_count + RowCountWidth'(meta_valid_q)) < RowCountWidth'(RowDepth);
+  assign avail_one = avail_q != '0;
+  assign avail_two = avail_q >= slot_ptr_t'(2);
   assign rd_issue = (rd_state_q == RdStream) && !wr_req && row_room
-                  && (avail_q >= slot_ptr_t'(row_slots));
+                  && (two_slots ? avail_two : avail_one);
 
   // Dropped data is let go as soon as it is committed.
   assign drop_short = SegSlotWidth'(avail_q) < slots_left_q;
