@@ -213,20 +213,52 @@ module mo_regs
   );
 
   // REGISTER VIEW
-  function automatic word_t view(reg_sel_t sel, queue_idx_t sq_index, queue_idx_t cq_index);
+  // Everything a read shows of one submission and one completion queue
+  typedef struct packed {
+    sq_cfg_t cfg;
+    qptr_t   tail;
+    logic    halted;
+    qptr_t   head;
+  } sq_view_t;
+
+  typedef struct packed {
+    cq_cfg_t cfg;
+    qptr_t   head;
+    logic    phase;
+    qptr_t   tail;
+  } cq_view_t;
+
+  sq_view_t [NumQueues-1:0] sq_view;
+  cq_view_t [NumQueues-1:0] cq_view;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      sq_view[q].cfg = sq_cfg_q[q];
+      sq_view[q].tail = sq_tail_q[q];
+      sq_view[q].halted = sq_halted_i[q];
+      sq_view[q].head = sq_head_i[q];
+      cq_view[q].cfg = cq_cfg_q[q];
+      cq_view[q].head = cq_head_q[q];
+      cq_view[q].phase = cq_phase_q[q];
+      cq_view[q].tail = cq_tail_i[q];
+    end
+  end
+
+  function automatic word_t view(area_e area, slot_t slot, logic [4:0] word, sq_view_t sqv,
+                                 cq_view_t cqv);
     word_t           value;
     sq_cfg_t         sq;
     cq_cfg_t         cq;
     tm_slot_req_t    req;
     tm_slot_status_t status;
     value = '0;
-    sq = sq_cfg_q[sq_index];
-    cq = cq_cfg_q[cq_index];
-    status = tm_status_i[sel.slot];
-    req = (sel.slot == slot_t'(EscSlot)) ? status.req : slot_req_q[sel.slot];
-    case (sel.area)
+    sq = sqv.cfg;
+    cq = cqv.cfg;
+    status = tm_status_i[slot];
+    req = (slot == slot_t'(EscSlot)) ? status.req : slot_req_q[slot];
+    case (area)
       AreaGlobal: begin
-        case (sel.word)
+        case (word)
           WordId: value = IdValue;
           WordVersion: value = VersionValue;
           WordCaps: value = CapsValue;
@@ -249,7 +281,7 @@ module mo_regs
         endcase
       end
       AreaSlot: begin
-        case (sel.word)
+        case (word)
           WordTmReq: value = {11'b0, req.sq_id, req.lun, req.func};
           WordTmCmdId: value = word_t'(req.cmd_id);
           WordTmStatus: value = {16'b0, status.service_resp, 4'b0, status.outcome, status.busy};
@@ -257,25 +289,25 @@ module mo_regs
         endcase
       end
       AreaSq: begin
-        case (sel.word)
+        case (word)
           WordBaseLo: value = {sq.base[31:6], 6'b0};
           WordBaseHi: value = sq.base[63:32];
           WordSize: value = word_t'(sq.size);
           WordQueueCtrl: value = {8'b0, sq.weight, 3'b0, sq.cq_id, 7'b0, sq.enable};
-          WordDoorbell: value = word_t'(sq_tail_q[sel.index]);
-          WordPointer: value = {15'b0, sq_halted_i[sel.index], 4'b0, sq_head_i[sel.index]};
+          WordDoorbell: value = word_t'(sqv.tail);
+          WordPointer: value = {15'b0, sqv.halted, 4'b0, sqv.head};
           default: value = '0;
         endcase
       end
       AreaCq: begin
-        case (sel.word)
+        case (word)
           WordBaseLo: value = {cq.base[31:4], 4'b0};
           WordBaseHi: value = cq.base[63:32];
           WordSize: value = word_t'(cq.size);
           WordQueueCtrl:
           value = {cq.coalesce_time, cq.coalesce_count, 6'b0, cq.irq_enable, cq.enable};
-          WordDoorbell: value = word_t'(cq_head_q[sel.index]);
-          WordPointer: value = {15'b0, cq_phase_q[sel.index], 4'b0, cq_tail_i[sel.index]};
+          WordDoorbell: value = word_t'(cqv.head);
+          WordPointer: value = {15'b0, cqv.phase, 4'b0, cqv.tail};
           default: value = '0;
         endcase
       end
@@ -286,23 +318,27 @@ module mo_regs
   endfunction
 
   // READ CHANNEL
-  logic     ar_ready_q;
-  logic     ar_held_q;
-  reg_sel_t rd_sel_q;
-  // The queue index steers both 32-way configuration multiplexers, so each of
-  // them reads its own copy. The keep stops synthesis from joining the copies.
-  (* keep *)
-  queue_idx_t rd_sq_index_q;
-  (* keep *)
-  queue_idx_t rd_cq_index_q;
-  logic     rd_log_q;  // rd_sel_q names ERR_LOG
-  reg_sel_t ar_sel;
-  logic     r_valid_q;
-  word_t    r_data_q;
-  logic     ar_fire;
-  logic     r_fire;
-  logic     rd_fetch;
-  logic     ar_held_d;
+  logic                     ar_ready_q;
+  logic                     ar_held_q;
+  reg_sel_t                 rd_sel_q;
+  // The queue of an access is decoded to one-hot as the address is taken.
+  // Each queue's base and its other fields are picked by separate copies, so
+  // that no select bit loads more than about 64 gates.
+  logic     [NumQueues-1:0] rd_sq_base_hot_q;
+  logic     [NumQueues-1:0] rd_sq_hot_q;
+  logic     [NumQueues-1:0] rd_cq_base_hot_q;
+  logic     [NumQueues-1:0] rd_cq_hot_q;
+  logic     [NumQueues-1:0] ar_hot;
+  sq_view_t                 rd_sq_pick;
+  cq_view_t                 rd_cq_pick;
+  logic                     rd_log_q;  // rd_sel_q names ERR_LOG
+  reg_sel_t                 ar_sel;
+  logic                     r_valid_q;
+  word_t                    r_data_q;
+  logic                     ar_fire;
+  logic                     r_fire;
+  logic                     rd_fetch;
+  logic                     ar_held_d;
 
   assign ar_fire   = axil_req_i.ar_valid && ar_ready_q;
   assign r_fire    = r_valid_q && axil_req_i.r_ready;
@@ -330,48 +366,113 @@ module mo_regs
   // The read address is decoded as it is taken, to keep the decode off the wide
   // read multiplexer. The read data follows the view while no response is held,
   // so that only the response flag gates it.
+  assign ar_hot = NumQueues'(1) << ar_sel.index;
+
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
       rd_sel_q <= ar_sel;
-      rd_sq_index_q <= ar_sel.index;
-      rd_cq_index_q <= ar_sel.index;
+      rd_sq_base_hot_q <= ar_hot;
+      rd_sq_hot_q <= ar_hot;
+      rd_cq_base_hot_q <= ar_hot;
+      rd_cq_hot_q <= ar_hot;
       rd_log_q <= (ar_sel.area == AreaGlobal) && (ar_sel.word == WordErrLog);
     end
     if (!r_valid_q) begin
-      r_data_q <= view(rd_sel_q, rd_sq_index_q, rd_cq_index_q);
+      r_data_q <= view(rd_sel_q.area, rd_sel_q.slot, rd_sel_q.word, rd_sq_pick, rd_cq_pick);
     end
   end
 
-  // WRITE CHANNEL
-  logic     aw_ready_q;
-  logic     w_ready_q;
-  logic     aw_held_q;
-  logic     w_held_q;
-  logic     wr_busy_q;
-  logic     commit_q;
-  logic     b_valid_q;
-  reg_sel_t wr_addr_sel_q;  // the held write address, decoded
-  word_t    wr_data_q;
-  strb_t    wr_strb_q;
-  reg_sel_t wr_sel_q;
-  word_t    wr_value_q;
-  logic     aw_fire;
-  logic     w_fire;
-  logic     b_fire;
-  logic     wr_start;
-  logic     aw_held_d;
-  logic     w_held_d;
-  reg_sel_t wr_sel;
-  word_t    wr_mask;
+  // QUEUE PICK
+  function automatic sq_view_t pick_sq(sq_view_t [NumQueues-1:0] views,
+                                       logic [NumQueues-1:0] base_hot, logic [NumQueues-1:0] hot);
+    sq_view_t pick;
+    pick = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (base_hot[q]) begin
+        pick.cfg.base |= views[q].cfg.base;
+      end
+      if (hot[q]) begin
+        pick.cfg.size |= views[q].cfg.size;
+        pick.cfg.enable |= views[q].cfg.enable;
+        pick.cfg.cq_id |= views[q].cfg.cq_id;
+        pick.cfg.weight |= views[q].cfg.weight;
+        pick.tail |= views[q].tail;
+        pick.halted |= views[q].halted;
+        pick.head |= views[q].head;
+      end
+    end
+    return pick;
+  endfunction
 
-  assign aw_fire   = axil_req_i.aw_valid && aw_ready_q;
-  assign w_fire    = axil_req_i.w_valid && w_ready_q;
-  assign b_fire    = b_valid_q && axil_req_i.b_ready;
-  assign wr_start  = aw_held_q && w_held_q && !wr_busy_q;
+  function automatic cq_view_t pick_cq(cq_view_t [NumQueues-1:0] views,
+                                       logic [NumQueues-1:0] base_hot, logic [NumQueues-1:0] hot);
+    cq_view_t pick;
+    pick = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (base_hot[q]) begin
+        pick.cfg.base |= views[q].cfg.base;
+      end
+      if (hot[q]) begin
+        pick.cfg.size |= views[q].cfg.size;
+        pick.cfg.enable |= views[q].cfg.enable;
+        pick.cfg.irq_enable |= views[q].cfg.irq_enable;
+        pick.cfg.coalesce_count |= views[q].cfg.coalesce_count;
+        pick.cfg.coalesce_time |= views[q].cfg.coalesce_time;
+        pick.head |= views[q].head;
+        pick.phase |= views[q].phase;
+        pick.tail |= views[q].tail;
+      end
+    end
+    return pick;
+  endfunction
+
+  assign rd_sq_pick = pick_sq(sq_view, rd_sq_base_hot_q, rd_sq_hot_q);
+  assign rd_cq_pick = pick_cq(cq_view, rd_cq_base_hot_q, rd_cq_hot_q);
+
+  // WRITE CHANNEL
+  logic                     aw_ready_q;
+  logic                     w_ready_q;
+  logic                     aw_held_q;
+  logic                     w_held_q;
+  logic                     wr_busy_q;
+  logic                     commit_q;
+  logic                     b_valid_q;
+  reg_sel_t                 wr_addr_sel_q;  // the held write address, decoded
+  word_t                    wr_data_q;
+  strb_t                    wr_strb_q;
+  reg_sel_t                 wr_sel_q;
+  word_t                    wr_value_q;
+  logic                     aw_fire;
+  logic                     w_fire;
+  logic                     b_fire;
+  logic                     wr_start;
+  logic                     aw_held_d;
+  logic                     w_held_d;
+  reg_sel_t                 wr_sel;
+  word_t                    wr_mask;
+  word_t                    wr_view;
+  logic     [NumQueues-1:0] aw_hot;
+  logic     [NumQueues-1:0] wr_sq_base_hot_q;
+  logic     [NumQueues-1:0] wr_sq_hot_q;
+  logic     [NumQueues-1:0] wr_cq_base_hot_q;
+  logic     [NumQueues-1:0] wr_cq_hot_q;
+  sq_view_t                 wr_sq_pick;
+  cq_view_t                 wr_cq_pick;
+  reg_sel_t                 aw_sel;
+
+  assign aw_fire = axil_req_i.aw_valid && aw_ready_q;
+  assign w_fire = axil_req_i.w_valid && w_ready_q;
+  assign b_fire = b_valid_q && axil_req_i.b_ready;
+  assign wr_start = aw_held_q && w_held_q && !wr_busy_q;
   assign aw_held_d = (aw_held_q && !b_fire) || aw_fire;
-  assign w_held_d  = (w_held_q && !b_fire) || w_fire;
-  assign wr_sel    = wr_addr_sel_q;
-  assign wr_mask   = strobe_mask(wr_strb_q);
+  assign w_held_d = (w_held_q && !b_fire) || w_fire;
+  assign wr_sel = wr_addr_sel_q;
+  assign wr_mask = strobe_mask(wr_strb_q);
+  assign aw_sel = decode(axil_req_i.aw.addr[AxilAddrWidth-1:2]);
+  assign aw_hot = NumQueues'(1) << aw_sel.index;
+  assign wr_sq_pick = pick_sq(sq_view, wr_sq_base_hot_q, wr_sq_hot_q);
+  assign wr_cq_pick = pick_cq(cq_view, wr_cq_base_hot_q, wr_cq_hot_q);
+  assign wr_view = view(wr_sel.area, wr_sel.slot, wr_sel.word, wr_sq_pick, wr_cq_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -404,7 +505,11 @@ module mo_regs
   // Strobed bytes replace those of the current value.
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
-      wr_addr_sel_q <= decode(axil_req_i.aw.addr[AxilAddrWidth-1:2]);
+      wr_addr_sel_q <= aw_sel;
+      wr_sq_base_hot_q <= aw_hot;
+      wr_sq_hot_q <= aw_hot;
+      wr_cq_base_hot_q <= aw_hot;
+      wr_cq_hot_q <= aw_hot;
     end
     if (w_fire) begin
       wr_data_q <= axil_req_i.w.data;
@@ -412,7 +517,7 @@ module mo_regs
     end
     if (wr_start) begin
       wr_sel_q   <= wr_sel;
-      wr_value_q <= (view(wr_sel, wr_sel.index, wr_sel.index) & ~wr_mask) | (wr_data_q & wr_mask);
+      wr_value_q <= (wr_view & ~wr_mask) | (wr_data_q & wr_mask);
     end
   end
 
@@ -442,10 +547,10 @@ module mo_regs
   // keep the queue multiplexer off the commit. Only a commit changes them.
   always_ff @(posedge clk_i) begin
     if (wr_start) begin
-      wr_sq_size   <= sq_cfg_q[wr_sel.index].size;
-      wr_cq_size   <= cq_cfg_q[wr_sel.index].size;
-      wr_sq_enable <= sq_cfg_q[wr_sel.index].enable;
-      wr_cq_enable <= cq_cfg_q[wr_sel.index].enable;
+      wr_sq_size   <= wr_sq_pick.cfg.size;
+      wr_cq_size   <= wr_cq_pick.cfg.size;
+      wr_sq_enable <= wr_sq_pick.cfg.enable;
+      wr_cq_enable <= wr_cq_pick.cfg.enable;
     end
   end
 
@@ -778,9 +883,14 @@ module mo_regs
   default disable iff (!rst_ni);
 
   // Handshakes
-  index_copies_a :
-  assert property (ar_held_q |-> rd_sq_index_q == rd_sel_q.index
-                   && rd_cq_index_q == rd_sel_q.index);
+  write_queue_hot_a :
+  assert property (aw_held_q |-> wr_sq_hot_q == NumQueues'(1) << wr_addr_sel_q.index
+                   && wr_sq_base_hot_q == wr_sq_hot_q && wr_cq_hot_q == wr_sq_hot_q
+                   && wr_cq_base_hot_q == wr_sq_hot_q);
+  queue_hot_a :
+  assert property (ar_held_q |-> rd_sq_hot_q == NumQueues'(1) << rd_sel_q.index
+                   && rd_sq_base_hot_q == rd_sq_hot_q && rd_cq_hot_q == rd_sq_hot_q
+                   && rd_cq_base_hot_q == rd_sq_hot_q);
   b_stable_a :
   assert property (b_valid_q && !axil_req_i.b_ready |=> b_valid_q);
   r_stable_a :

@@ -85,7 +85,13 @@ module mo_regs_errlog
   logic   [ RankWidth-1:0] lost;
   logic   [    NumSrc-1:0] keep;
 
-  assign pop = pop_i && (count_q != '0);
+  // The log holds entries (count_q is not zero). The flag is kept as its own
+  // register so the pop does not wait on a compare of the count.
+  logic                    filled_q;
+  logic   [CountWidth-1:0] count_next;
+
+  assign pop = pop_i && filled_q;
+  assign count_next = count_q + logged - CountWidth'(pop);
 
   // A slot freed by this cycle's read is offered to this cycle's events. Both
   // outcomes of the read are worked out first and the read picks one, because
@@ -107,11 +113,13 @@ module mo_regs_errlog
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      filled_q <= 1'b0;
       room_q   <= CountWidth'(Depth);
     end else begin
       wr_ptr_q <= wr_ptr_q + PtrWidth'(logged);
       rd_ptr_q <= rd_ptr_q + PtrWidth'(pop);
-      count_q  <= count_q + logged - CountWidth'(pop);
+      count_q  <= count_next;
+      filled_q <= count_next != '0;
       room_q   <= room_q - logged + CountWidth'(pop);
     end
   end
@@ -124,7 +132,7 @@ module mo_regs_errlog
     end
   end
 
-  assign log_word_o = (count_q != '0) ? {1'b1, (AxilDataWidth - 1)'(log_q[rd_ptr_q])} : '0;
+  assign log_word_o = filled_q ? {1'b1, (AxilDataWidth - 1)'(log_q[rd_ptr_q])} : '0;
 
   // COUNTERS
   // Each saturating counter adds to its low byte only. The upper part and its
@@ -221,6 +229,8 @@ module mo_regs_errlog
   assert property (count_q <= CountWidth'(Depth));
   room_a :
   assert property (room_q == CountWidth'(Depth) - count_q);
+  filled_a :
+  assert property (filled_q == (count_q != '0));
   ring_pointers_a :
   assert property (wr_ptr_q == rd_ptr_q + PtrWidth'(count_q));
   nothing_dropped_with_room_a :
