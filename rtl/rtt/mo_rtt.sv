@@ -185,7 +185,6 @@ module mo_rtt
   rtt_grant_t                       grant_in;
   rtt_grant_t                       grant_head;
   rtt_grant_t                       grant_next;
-  seg_len_t                         grant_seg;
   // verilator lint_off UNUSEDSIGNAL
   logic       [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
   // verilator lint_on UNUSEDSIGNAL
@@ -207,8 +206,6 @@ module mo_rtt
   assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
   assign grant_next.query = grant_head_valid && grant_head.query;
 
-  // A Query write is one segment whatever DOUT_SEG has become since its check.
-  assign grant_seg = grant_next.query ? QuerySegBytes : max_seg_q;
 
   mo_fifo #(
       .data_t(rtt_grant_t),
@@ -241,6 +238,7 @@ module mo_rtt
   len_t                        cur_off_q;
   len_t                        cur_rem_q;
   logic                        cur_loaded_q;  // no segment opened since the load
+  logic                        head_ready_q;  // the prepared sums belong to the head
   part_t                       load_off_next_q;
   part_t                       load_rem_next_q;
   logic                        load_more_q;
@@ -253,14 +251,10 @@ module mo_rtt
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
-  step_t                       load_step;
-  step_t                       load_step_two;
   logic                        load_more;
   logic                        load_more_after;  // more after the first segment
   seg_len_t                    load_len;
   logic     [ReqSlotWidth-1:0] load_slots;
-  logic     [ReqSlotWidth-1:0] load_seg_slots;
-  logic     [ReqSlotWidth-1:0] load_count_slots;
   step_t                       step_seg;
   part_t                       step_off_part;
   part_t                       step_rem_part;
@@ -282,14 +276,14 @@ module mo_rtt
 
   assign cur_finish   = open_fire && (empty_open || !cur_more);
   assign cur_free     = !cur_valid_q || cur_finish;
-  assign cur_load     = cur_free && (grant_head_valid || grant_direct);
-  assign grant_pop    = cur_free;
+  assign cur_load     = cur_free && ((grant_head_valid && head_ready_q) || grant_direct);
+  assign grant_pop    = cur_free && head_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
     end else if (cur_free) begin
-      cur_valid_q <= grant_head_valid || grant_direct;
+      cur_valid_q <= (grant_head_valid && head_ready_q) || grant_direct;
     end
   end
 
@@ -323,17 +317,91 @@ module mo_rtt
     end
   end
 
+  // HEAD PREPARATION
+  // The sums of the queue head are registered a cycle before it can load, so
+  // only a direct grant has arithmetic in the load cycle. A new head waits one
+  // cycle, which a grant queued behind a busy cursor never sees.
+  seg_len_t                    head_seg;
+  seg_len_t                    head_seg_q;
+  seg_len_t                    head_len_q;
+  logic     [ReqSlotWidth-1:0] head_slots_q;
+  part_t                       head_off_one_q;
+  part_t                       head_rem_one_q;
+  logic                        head_more_q;
+  part_t                       head_off_two_q;
+  part_t                       head_rem_two_q;
+  logic                        head_more_two_q;
+
+  // A Query write is one segment whatever DOUT_SEG has become since its check.
+  assign head_seg = grant_head.query ? QuerySegBytes : max_seg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= 1'b0;
+    end else begin
+      head_ready_q <= grant_head_valid && !grant_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_seg_q <= head_seg;
+    head_more_q <= len_above(grant_head.grant.count, step_t'(head_seg));
+    head_more_two_q <= len_above(grant_head.grant.count, {head_seg, 1'b0});
+    head_len_q <= len_above(
+        grant_head.grant.count, step_t'(head_seg)
+    ) ? head_seg : grant_head.grant.count[DoutSegWidth-1:0];
+    head_slots_q <= len_above(
+        grant_head.grant.count, step_t'(head_seg)
+    ) ? first_slots(
+        head_seg
+    ) : first_slots(
+        grant_head.grant.count[DoutSegWidth-1:0]
+    );
+    head_off_one_q <= part_add(grant_head.grant.offset, step_t'(head_seg));
+    head_rem_one_q <= part_sub(grant_head.grant.count, step_t'(head_seg));
+    head_off_two_q <= part_add(grant_head.grant.offset, {head_seg, 1'b0});
+    head_rem_two_q <= part_sub(grant_head.grant.count, {head_seg, 1'b0});
+  end
+
   // LOAD SUMS
   // A direct grant is never a Query write. Slot counts of both length
   // outcomes are formed before the compare picks one.
-  assign load_step = step_t'(grant_seg);
-  assign load_step_two = {grant_seg, 1'b0};
-  assign load_more = len_above(grant_next.grant.count, load_step);
-  assign load_more_after = len_above(grant_next.grant.count, load_step_two);
-  assign load_len = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
-  assign load_seg_slots = first_slots(grant_seg);
-  assign load_count_slots = first_slots(grant_next.grant.count[DoutSegWidth-1:0]);
-  assign load_slots = load_more ? load_seg_slots : load_count_slots;
+  step_t                       direct_step;
+  step_t                       direct_step_two;
+  logic                        direct_more;
+  logic                        direct_more_two;
+  seg_len_t                    direct_len;
+  logic     [ReqSlotWidth-1:0] direct_seg_slots;
+  logic     [ReqSlotWidth-1:0] direct_count_slots;
+  logic     [ReqSlotWidth-1:0] direct_slots;
+  seg_len_t                    load_seg;
+  part_t                       load_off_one;
+  part_t                       load_rem_one;
+  part_t                       load_off_two;
+  part_t                       load_rem_two;
+
+  assign direct_step = step_t'(max_seg_q);
+  assign direct_step_two = {max_seg_q, 1'b0};
+  assign direct_more = len_above(grant_i.count, direct_step);
+  assign direct_more_two = len_above(grant_i.count, direct_step_two);
+  assign direct_len = direct_more ? max_seg_q : grant_i.count[DoutSegWidth-1:0];
+  assign direct_seg_slots = first_slots(max_seg_q);
+  assign direct_count_slots = first_slots(grant_i.count[DoutSegWidth-1:0]);
+  assign direct_slots = direct_more ? direct_seg_slots : direct_count_slots;
+
+  assign load_seg = grant_head_valid ? head_seg_q : max_seg_q;
+  assign load_len = grant_head_valid ? head_len_q : direct_len;
+  assign load_slots = grant_head_valid ? head_slots_q : direct_slots;
+  assign load_more = grant_head_valid ? head_more_q : direct_more;
+  assign load_more_after = grant_head_valid ? head_more_two_q : direct_more_two;
+  assign load_off_one = grant_head_valid ? head_off_one_q : part_add(grant_i.offset, direct_step);
+  assign load_rem_one = grant_head_valid ? head_rem_one_q : part_sub(grant_i.count, direct_step);
+  assign load_off_two = grant_head_valid ? head_off_two_q : part_add(
+      grant_i.offset, direct_step_two
+  );
+  assign load_rem_two = grant_head_valid ? head_rem_two_q : part_sub(
+      grant_i.count, direct_step_two
+  );
 
   // STEP SUMS
   assign step_seg = step_t'(cur_seg_q);
@@ -365,14 +433,14 @@ module mo_rtt
       cur_query_q     <= grant_next.query;
       cur_off_q       <= grant_next.grant.offset;
       cur_rem_q       <= grant_next.grant.count;
-      cur_seg_q       <= grant_seg;
+      cur_seg_q       <= load_seg;
       cur_len_q       <= load_len;
       cur_slots_q     <= load_slots;
-      load_off_next_q <= part_add(grant_next.grant.offset, load_step);
-      load_rem_next_q <= part_sub(grant_next.grant.count, load_step);
+      load_off_next_q <= load_off_one;
+      load_rem_next_q <= load_rem_one;
       load_more_q     <= load_more;
-      load_off_two_q  <= part_add(grant_next.grant.offset, load_step_two);
-      load_rem_two_q  <= part_sub(grant_next.grant.count, load_step_two);
+      load_off_two_q  <= load_off_two;
+      load_rem_two_q  <= load_rem_two;
       load_more_two_q <= load_more_after;
     end else if (open_fire) begin
       cur_off_q   <= cur_off_next;
@@ -608,15 +676,15 @@ module mo_rtt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  len_t load_off_one;
-  len_t load_rem_one;
-  len_t load_off_two;
-  len_t load_rem_two;
+  len_t ahead_off_one;
+  len_t ahead_rem_one;
+  len_t ahead_off_two;
+  len_t ahead_rem_two;
 
-  assign load_off_one = sum_of(load_off_next_q);
-  assign load_rem_one = rem_of(load_rem_next_q);
-  assign load_off_two = sum_of(load_off_two_q);
-  assign load_rem_two = rem_of(load_rem_two_q);
+  assign ahead_off_one = sum_of(load_off_next_q);
+  assign ahead_rem_one = rem_of(load_rem_next_q);
+  assign ahead_off_two = sum_of(load_off_two_q);
+  assign ahead_rem_two = rem_of(load_rem_two_q);
 
   default clocking @(posedge clk_i);
   endclocking
@@ -654,9 +722,20 @@ module mo_rtt
   tag_copies_a :
   assert property (cur_valid_q |-> cur_tag_mark_q == cur_tag_q && cur_tag_stop_q == cur_tag_q);
   cursor_two_ahead_a :
-  assert property (cur_valid_q && cur_loaded_q |-> load_off_two == load_off_one + len_t'(cur_seg_q)
-                   && load_rem_two == load_rem_one - len_t'(cur_seg_q)
-                   && (!load_more_q || load_more_two_q == (load_rem_one > len_t'(cur_seg_q))));
+  assert property (cur_valid_q && cur_loaded_q |-> ahead_off_two == ahead_off_one + len_t'(cur_seg_q)
+                   && ahead_rem_two == ahead_rem_one - len_t'(cur_seg_q)
+                   && (!load_more_q || load_more_two_q == (ahead_rem_one > len_t'(cur_seg_q))));
+  head_ready_valid_a :
+  assert property (head_ready_q |-> grant_head_valid);
+  head_prepared_a :
+  assert property (head_ready_q && $stable(
+      max_seg_q
+  ) |-> head_seg_q == head_seg && sum_of(
+      head_off_one_q
+  ) == grant_head.grant.offset + len_t'(head_seg) && rem_of(
+      head_rem_one_q
+  ) == grant_head.grant.count - len_t'(head_seg) &&
+      head_more_q == (grant_head.grant.count > len_t'(head_seg)));
   active_copy_a :
   assert property (seg_active_pick_q == seg_active_q);
   lost_no_pile_a :

@@ -262,6 +262,9 @@ module mo_rtt_buf
 
   // READER
   logic                              gd_out_now;
+  logic                              gd_out_held;  // the offered beat closes a grant
+  logic                              beat_valid_out_q;
+  logic                              beat_gd_q;
   logic                              head_stop;
   logic                              qry_close;
   slot_ptr_t                         avail_q;  // commit_q - rd_slot_q
@@ -277,6 +280,7 @@ module mo_rtt_buf
   logic                              beats_in_four;  // beats_left_q <= 4
   logic                              avail_one;
   logic                              avail_two;
+  logic                              rd_ready;  // a row read is due unless a write takes the port
   logic                              two_slots;
   logic      [                  1:0] row_slots;
   logic      [RowWordCountWidth-1:0] row_cap;
@@ -333,8 +337,8 @@ module mo_rtt_buf
   assign row_room = (row_count + RowCountWidth'(meta_valid_q)) < RowCountWidth'(RowDepth);
   assign avail_one = avail_q != '0;
   assign avail_two = avail_q >= slot_ptr_t'(2);
-  assign rd_issue = (rd_state_q == RdStream) && !wr_req && row_room
-                  && (two_slots ? avail_two : avail_one);
+  assign rd_ready = (rd_state_q == RdStream) && row_room && (two_slots ? avail_two : avail_one);
+  assign rd_issue = rd_ready && !wr_req;
 
   // Dropped data is let go as soon as it is committed.
   assign drop_short = SegSlotWidth'(avail_q) < slots_left_q;
@@ -350,9 +354,12 @@ module mo_rtt_buf
   assign drop_left = drop_short ? slots_left_q - SegSlotWidth'(avail_q) : '0;
 
   // A grant closes here when it was discarded, and the output side has the port first.
+  // The reader waits while the last beat of a grant is offered, whether or not
+  // it is taken, so the transmit ready never reaches the record queue.
   // A Query write holds no grant of the receive parser, so it closes with a
   // discard record to the transmit builder instead.
-  assign gd_rd_now = !gd_out_now && !head.query
+  assign gd_out_held = beat_valid_out_q && beat_gd_q;
+  assign gd_rd_now = !gd_out_held && !head.query
                    && (((rd_state_q == RdIdle) && head_valid && head.empty)
                        || (drop_done && head.grant_last));
   assign qry_close = head_valid && head.query && seg_out_free
@@ -381,10 +388,12 @@ module mo_rtt_buf
   end
 
   // The readable count is kept as a register, so the drop amount is one compare
-  // away from it rather than a subtract and a compare.
+  // away from it rather than a subtract and a compare. A row read never meets
+  // a row write, so the read step is formed without the write request and the
+  // write request only picks a sum.
   always_comb begin
     rd_step = '0;
-    if (rd_state_q == RdStream && rd_issue) begin
+    if (rd_ready) begin
       rd_step = slot_ptr_t'(row_slots);
     end
   end
@@ -395,7 +404,7 @@ module mo_rtt_buf
     end else if (drop_step) begin
       avail_q <= drop_avail;
     end else if (wr_req) begin
-      avail_q <= avail_q + slot_ptr_t'(commit_step) - rd_step;
+      avail_q <= avail_q + slot_ptr_t'(commit_step);
     end else begin
       avail_q <= avail_q - rd_step;
     end
@@ -526,9 +535,7 @@ module mo_rtt_buf
   logic       [WordIdxWidth-1:0] word_sel;
   logic                          row_last_word;
   logic                          beat_load;
-  logic                          beat_valid_out_q;
   dout_beat_t                    beat_out_q;
-  logic                          beat_gd_q;
   tag_t                          beat_tag_q;
 
   assign word_sel = row_head.meta.first + word_cnt_q;
