@@ -370,6 +370,8 @@ module mo_tx
   tx_beat_t                      push_beat;
   logic                          packet_end;
   upiu_hdr_t                     next_hdr;
+  upiu_hdr_t                     dout_side_hdr;
+  upiu_hdr_t                     link_side_hdr;
   logic                          end_unsent_q;
   logic                          end_ready;
   logic                          qry_end;
@@ -393,7 +395,11 @@ module mo_tx
   assign ctx_pop = pick_cmd_q || head_drop || park_take;
 
   assign header_last = (beat_q == LastHeaderBeat);
-  assign next_hdr = tm_turn ? tm_hdr : !dout_turn ? cmd_hdr : seg_query ? park_hdr_q : dout_hdr;
+  // The Data Out turn comes late from the segment port, so it only makes the
+  // last pick between two headers formed without it.
+  assign dout_side_hdr = seg_query ? park_hdr_q : dout_hdr;
+  assign link_side_hdr = tm_turn ? tm_hdr : cmd_hdr;
+  assign next_hdr = dout_turn ? dout_side_hdr : link_side_hdr;
 
   // A dropped or failed Query write shares the command done event with the
   // link and the head drop, so it waits for both to be clear.
