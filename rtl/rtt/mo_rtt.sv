@@ -190,22 +190,23 @@ module mo_rtt
   // verilator lint_on UNUSEDSIGNAL
   logic                             cur_valid_q;
 
-  // The local grant of a Query write goes first. It comes at most once per
-  // Query write, so the receive parser is never held off for long.
-  assign grant_in_valid = qry_grant_valid_i || grant_valid_i;
-  assign grant_in.grant = qry_grant_valid_i ? qry_grant_i : grant_i;
-  assign grant_in.query = qry_grant_valid_i;
-  assign grant_ready_o = grant_in_ready && !qry_grant_valid_i;
-  assign qry_grant_ready_o = grant_in_ready;
-
   // A grant that finds the cursor idle and the queue empty skips the queue and
   // loads the cursor at once, which takes two cycles off the first read. A local
   // grant always goes through the queue, which keeps its select off the cursor
   // adders.
-  assign grant_direct = grant_valid_i && !qry_grant_valid_i && !cur_valid_q && !grant_head_valid;
+  assign grant_direct = grant_valid_i && !cur_valid_q && !grant_head_valid;
   assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
   assign grant_next.query = grant_head_valid && grant_head.query;
 
+  // Into the queue the local grant of a Query write goes first. It comes at
+  // most once per Query write, so the receive parser is never held off for
+  // long. A direct grant does not wait for it, because the local grant's valid
+  // would otherwise reach every cursor enable.
+  assign grant_in_valid = qry_grant_valid_i || (grant_valid_i && !grant_direct);
+  assign grant_in.grant = qry_grant_valid_i ? qry_grant_i : grant_i;
+  assign grant_in.query = qry_grant_valid_i;
+  assign grant_ready_o = grant_direct || (grant_in_ready && !qry_grant_valid_i);
+  assign qry_grant_ready_o = grant_in_ready;
 
   mo_fifo #(
       .data_t(rtt_grant_t),
@@ -214,7 +215,7 @@ module mo_rtt
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_in_valid && !grant_direct),
+      .in_valid_i (grant_in_valid),
       .in_ready_o (grant_in_ready),
       .in_data_i  (grant_in),
       .out_valid_o(grant_head_valid),
@@ -274,16 +275,21 @@ module mo_rtt
   assign cur_rem_next = cur_loaded_q ? rem_of(load_rem_next_q) : rem_of(step_rem_next_q);
   assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
 
+  // A grant loads only into an idle cursor, a cycle after the previous grant
+  // opened its last segment. The load and the queue pop then never wait on
+  // the segment open, which comes late from the request port.
   assign cur_finish   = open_fire && (empty_open || !cur_more);
-  assign cur_free     = !cur_valid_q || cur_finish;
+  assign cur_free     = !cur_valid_q;
   assign cur_load     = cur_free && ((grant_head_valid && head_ready_q) || grant_direct);
   assign grant_pop    = cur_free && head_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-    end else if (cur_free) begin
-      cur_valid_q <= (grant_head_valid && head_ready_q) || grant_direct;
+    end else if (cur_load) begin
+      cur_valid_q <= 1'b1;
+    end else if (cur_finish) begin
+      cur_valid_q <= 1'b0;
     end
   end
 
@@ -296,24 +302,33 @@ module mo_rtt
   logic               stop_head;
   logic               stop_direct;
   logic               stop_kept;
+  logic               stop_mark;  // the open discards the current grant
 
-  function automatic logic stop_of(input tag_t tag);
-    return stop_base[tag[TagIdxWidth-1:0]] || (fail_valid && (fail_tag == tag))
-        || (empty_open && !cur_query_q && (cur_tag_mark_q == tag));
+  function automatic logic stop_of(input logic [NumTags-1:0] vector, input logic mark_a,
+                                   input tag_t tag_a, input logic mark_b, input tag_t tag_b,
+                                   input tag_t tag);
+    return vector[tag[TagIdxWidth-1:0]] || (mark_a && (tag_a == tag)) || (mark_b && (tag_b == tag));
   endfunction
 
-  assign stop_base   = answered_i | aborting_i | failed_q;
-  assign stop_head   = stop_of(grant_head.grant.tag);
-  assign stop_direct = stop_of(grant_i.tag);
-  assign stop_kept   = stop_of(cur_tag_stop_q);
+  assign stop_base = answered_i | aborting_i | failed_q;
+  assign stop_mark = empty_open && !cur_query_q;
+  assign stop_head = stop_of(
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_head.grant.tag
+  );
+  assign stop_direct = stop_of(
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_i.tag
+  );
+  assign stop_kept = stop_of(
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, cur_tag_stop_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_stop_q <= 1'b0;
-    end else if (cur_load) begin
-      cur_stop_q <= grant_head_valid ? stop_head : stop_direct;
     end else if (cur_valid_q) begin
       cur_stop_q <= stop_kept;
+    end else if (cur_load) begin
+      cur_stop_q <= grant_head_valid ? stop_head : stop_direct;
     end
   end
 
@@ -417,13 +432,13 @@ module mo_rtt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_loaded_q <= 1'b0;
-    end else if (cur_load) begin
-      cur_loaded_q <= 1'b1;
-    end else if (open_fire) begin
-      cur_loaded_q <= 1'b0;
+    end else if (cur_load || open_fire) begin
+      cur_loaded_q <= !cur_valid_q;
     end
   end
 
+  // A load only meets an idle cursor and a step a busy one, so the cursor
+  // state picks the new values and the late load and open only enable.
   always_ff @(posedge clk_i) begin
     if (cur_load) begin
       cur_tag_q       <= grant_next.grant.tag;
@@ -431,22 +446,20 @@ module mo_rtt
       cur_tag_stop_q  <= grant_next.grant.tag;
       cur_lun_q       <= grant_next.grant.lun;
       cur_query_q     <= grant_next.query;
-      cur_off_q       <= grant_next.grant.offset;
-      cur_rem_q       <= grant_next.grant.count;
       cur_seg_q       <= load_seg;
-      cur_len_q       <= load_len;
-      cur_slots_q     <= load_slots;
       load_off_next_q <= load_off_one;
       load_rem_next_q <= load_rem_one;
       load_more_q     <= load_more;
       load_off_two_q  <= load_off_two;
       load_rem_two_q  <= load_rem_two;
       load_more_two_q <= load_more_after;
-    end else if (open_fire) begin
-      cur_off_q   <= cur_off_next;
-      cur_rem_q   <= cur_rem_next;
-      cur_len_q   <= step_len;
-      cur_slots_q <= step_slots;
+    end
+
+    if (cur_load || open_fire) begin
+      cur_off_q   <= cur_valid_q ? cur_off_next : grant_next.grant.offset;
+      cur_rem_q   <= cur_valid_q ? cur_rem_next : grant_next.grant.count;
+      cur_len_q   <= cur_valid_q ? step_len : load_len;
+      cur_slots_q <= cur_valid_q ? step_slots : load_slots;
     end
 
     if (open_fire) begin

@@ -398,15 +398,24 @@ module mo_rtt_buf
     end
   end
 
+  // The write request picks its sum with gates rather than a multiplexer,
+  // which synthesis would otherwise fold into one adder behind the request.
+  slot_ptr_t avail_written;
+  slot_ptr_t avail_read;
+  slot_ptr_t avail_next;
+
+  assign avail_written = avail_q + slot_ptr_t'(commit_step);
+  assign avail_read = avail_q - rd_step;
+  assign avail_next = ({SlotPtrWidth{wr_req}} & avail_written)
+                    | ({SlotPtrWidth{!wr_req}} & avail_read);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
     end else if (drop_step) begin
       avail_q <= drop_avail;
-    end else if (wr_req) begin
-      avail_q <= avail_q + slot_ptr_t'(commit_step);
     end else begin
-      avail_q <= avail_q - rd_step;
+      avail_q <= avail_next;
     end
   end
 
