@@ -450,7 +450,6 @@ module mo_regs
   logic                     w_held_d;
   reg_sel_t                 wr_sel;
   word_t                    wr_mask;
-  word_t                    wr_view;
   logic     [NumQueues-1:0] aw_hot;
   logic     [NumQueues-1:0] wr_sq_base_hot_q;
   logic     [NumQueues-1:0] wr_sq_hot_q;
@@ -472,7 +471,6 @@ module mo_regs
   assign aw_hot = NumQueues'(1) << aw_sel.index;
   assign wr_sq_pick = pick_sq(sq_view, wr_sq_base_hot_q, wr_sq_hot_q);
   assign wr_cq_pick = pick_cq(cq_view, wr_cq_base_hot_q, wr_cq_hot_q);
-  assign wr_view = view(wr_sel.area, wr_sel.slot, wr_sel.word, wr_sq_pick, wr_cq_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,8 +514,10 @@ module mo_regs
       wr_strb_q <= axil_req_i.w.strb;
     end
     if (wr_start) begin
-      wr_sel_q   <= wr_sel;
-      wr_value_q <= (wr_view & ~wr_mask) | (wr_data_q & wr_mask);
+      wr_sel_q <= wr_sel;
+      wr_value_q <= (view(
+          wr_sel.area, wr_sel.slot, wr_sel.word, wr_sq_pick, wr_cq_pick
+      ) & ~wr_mask) | (wr_data_q & wr_mask);
     end
   end
 
