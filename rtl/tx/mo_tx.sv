@@ -349,39 +349,41 @@ module mo_tx
   // Every packet pushes its first header beat in the cycle it is picked, straight
   // from its source. A command also needs the beat to land in the output register,
   // so that it is offered in the next cycle and counted as sent there.
-  tx_state_e                     state_q;
-  logic      [ BeatIdxWidth-1:0] beat_q;
-  packet_e                       packet_q;
-  logic                          last_dout_q;
-  tag_t                          cur_tag_q;
-  upiu_hdr_t                     hdr_q;
-  logic      [LinkKeepWidth-1:0] keep_last_q;
-  logic                          idle;
-  logic                          tm_turn;
-  logic                          dout_turn;
-  logic                          cmd_turn;
-  logic                          pick_tm;
-  logic                          pick_dout;
-  logic                          header_last;
-  logic                          push_valid;
-  logic                          push_ready;
-  logic                          push_direct;
-  logic                          push_fire;
-  tx_beat_t                      push_beat;
-  logic                          packet_end;
-  upiu_hdr_t                     next_hdr;
-  upiu_hdr_t                     dout_side_hdr;
-  upiu_hdr_t                     link_side_hdr;
-  logic                          end_unsent_q;
-  logic                          end_ready;
-  logic                          qry_end;
-  logic                          answer_valid_q;
+  tx_state_e state_q;
+  logic [BeatIdxWidth-1:0] beat_q;
+  packet_e packet_q;
+  logic last_dout_q;
+  tag_t cur_tag_q;
+  upiu_hdr_t hdr_q;
+  logic [LinkKeepWidth-1:0] keep_last_q;
+  logic idle;
+  logic tm_turn;
+  logic dout_turn;
+  logic dout_waiting;  // Data Out would have the turn without task management
+  logic cmd_turn;
+  logic pick_tm;
+  logic pick_dout;
+  logic header_last;
+  logic push_valid;
+  logic push_ready;
+  logic push_direct;
+  logic push_fire;
+  tx_beat_t push_beat;
+  logic packet_end;
+  upiu_hdr_t next_hdr;
+  upiu_hdr_t dout_side_hdr;
+  upiu_hdr_t cmd_or_dout_hdr;  // the header unless task management waits
+  logic end_unsent_q;
+  logic end_ready;
+  logic qry_end;
+  logic answer_valid_q;
 
   // Task management first, then Data Out and commands take turns when both wait.
   // A Query Request is offered in the cycle after its pick, as a command is.
   assign idle = (state_q == TxIdle);
   assign tm_turn = tm_req_valid_i;
-  assign dout_turn = !tm_turn && dout_seg_valid_i && seg_go && (!cmd_ok || !last_dout_q);
+  assign dout_waiting = dout_seg_valid_i && seg_go && (!cmd_ok || !last_dout_q);
+  assign dout_turn = !tm_turn && dout_waiting;
   assign cmd_turn = !tm_turn && !dout_turn && cmd_ok;
 
   assign pick_tm = idle && tm_turn && push_ready;
@@ -395,11 +397,11 @@ module mo_tx
   assign ctx_pop = pick_cmd_q || head_drop || park_take;
 
   assign header_last = (beat_q == LastHeaderBeat);
-  // The Data Out turn comes late from the segment port, so it only makes the
-  // last pick between two headers formed without it.
+  // The turn inputs arrive late, so each makes one pick between headers formed
+  // without it, and task management picks last.
   assign dout_side_hdr = seg_query ? park_hdr_q : dout_hdr;
-  assign link_side_hdr = tm_turn ? tm_hdr : cmd_hdr;
-  assign next_hdr = dout_turn ? dout_side_hdr : link_side_hdr;
+  assign cmd_or_dout_hdr = dout_waiting ? dout_side_hdr : cmd_hdr;
+  assign next_hdr = tm_turn ? tm_hdr : cmd_or_dout_hdr;
 
   // A dropped or failed Query write shares the command done event with the
   // link and the head drop, so it waits for both to be clear.
