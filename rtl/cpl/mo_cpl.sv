@@ -343,7 +343,11 @@ module mo_cpl
   end
 
   // Enables are configuration and are registered here, so the writer starts and
-  // stops a queue one cycle after its register changes.
+  // stops a queue one cycle after its register changes. The low base bits that
+  // enter the entry address add are registered too. A base only changes while
+  // its queue is disabled, so the copy is settled before the enable arrives.
+  logic [AddrSplit-1:0] base_low_q[NumQueues];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= '0;
@@ -351,6 +355,12 @@ module mo_cpl
       for (int unsigned q = 0; q < NumQueues; q++) begin
         enable_q[q] <= cq_cfg_i[q].enable;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      base_low_q[q] <= cq_cfg_i[q].base[AddrSplit-1:0];
     end
   end
 
@@ -428,8 +438,9 @@ module mo_cpl
     sel_tail  = '0;
     sel_phase = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      sel_base  = sel_base | (cq_cfg_i[q].base & {AddrWidth{sel_hot_q[q]}});
-      sel_tail  = sel_tail | (wr_tail_q[q] & {QueuePtrWidth{sel_hot_q[q]}});
+      sel_base  = sel_base | ({cq_cfg_i[q].base[AddrWidth-1:AddrSplit], base_low_q[q]}
+                              & {AddrWidth{sel_hot_q[q]}});
+      sel_tail = sel_tail | (wr_tail_q[q] & {QueuePtrWidth{sel_hot_q[q]}});
       sel_phase = sel_phase | (phase_q[q] && sel_hot_q[q]);
     end
   end
