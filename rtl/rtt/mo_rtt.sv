@@ -226,12 +226,9 @@ module mo_rtt
 
   // GRANT CURSOR
   // The cursor holds the open segment and the sums of the one after it. A load
-  // writes the sums of the next two segments to load_*, and every step writes
-  // those of the segment after the one it opens to step_*. The first step
-  // copies them from load_* and each later step adds one segment to step_*,
-  // so every adder starts from a register. No register takes both a load sum
-  // and a step sum, because synthesis would share one adder behind the late
-  // load select.
+  // writes them to load_* and a step to step_*, and a registered flag picks the
+  // pair in use. Each sum is an 18-bit add with its upper carry held apart, so
+  // the step adds one segment to the picked pair within the cycle.
   lun_t                        cur_lun_q;
   seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
   seg_len_t                    cur_len_q;  // length of the segment that opens next
@@ -243,24 +240,21 @@ module mo_rtt
   part_t                       load_off_next_q;
   part_t                       load_rem_next_q;
   logic                        load_more_q;
-  part_t                       load_off_two_q;
-  part_t                       load_rem_two_q;
-  logic                        load_more_two_q;
   part_t                       step_off_next_q;
   part_t                       step_rem_next_q;
   logic                        step_more_q;
+  part_t                       next_off_part;
+  part_t                       next_rem_part;
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
   logic                        load_more;
-  logic                        load_more_after;  // more after the first segment
   seg_len_t                    load_len;
   logic     [ReqSlotWidth-1:0] load_slots;
   step_t                       step_seg;
   part_t                       step_off_part;
   part_t                       step_rem_part;
   logic                        step_rem_more;
-  logic                        step_more;
   seg_len_t                    step_len;
   logic     [ReqSlotWidth-1:0] step_slots;
   logic     [ReqSlotWidth-1:0] step_seg_slots;
@@ -271,17 +265,19 @@ module mo_rtt
   logic                        cur_load;
   logic                        open_fire;
 
-  assign cur_off_next = cur_loaded_q ? sum_of(load_off_next_q) : sum_of(step_off_next_q);
-  assign cur_rem_next = cur_loaded_q ? rem_of(load_rem_next_q) : rem_of(step_rem_next_q);
-  assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
+  assign next_off_part = cur_loaded_q ? load_off_next_q : step_off_next_q;
+  assign next_rem_part = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
+  assign cur_off_next  = sum_of(next_off_part);
+  assign cur_rem_next  = rem_of(next_rem_part);
+  assign cur_more      = cur_loaded_q ? load_more_q : step_more_q;
 
   // A grant loads only into an idle cursor, a cycle after the previous grant
   // opened its last segment. The load and the queue pop then never wait on
   // the segment open, which comes late from the request port.
-  assign cur_finish   = open_fire && (empty_open || !cur_more);
-  assign cur_free     = !cur_valid_q;
-  assign cur_load     = cur_free && ((grant_head_valid && head_ready_q) || grant_direct);
-  assign grant_pop    = cur_free && head_ready_q;
+  assign cur_finish    = open_fire && (empty_open || !cur_more);
+  assign cur_free      = !cur_valid_q;
+  assign cur_load      = cur_free && ((grant_head_valid && head_ready_q) || grant_direct);
+  assign grant_pop     = cur_free && head_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,9 +339,6 @@ module mo_rtt
   part_t                       head_off_one_q;
   part_t                       head_rem_one_q;
   logic                        head_more_q;
-  part_t                       head_off_two_q;
-  part_t                       head_rem_two_q;
-  logic                        head_more_two_q;
 
   // A Query write is one segment whatever DOUT_SEG has become since its check.
   assign head_seg = grant_head.query ? QuerySegBytes : max_seg_q;
@@ -361,7 +354,6 @@ module mo_rtt
   always_ff @(posedge clk_i) begin
     head_seg_q <= head_seg;
     head_more_q <= len_above(grant_head.grant.count, step_t'(head_seg));
-    head_more_two_q <= len_above(grant_head.grant.count, {head_seg, 1'b0});
     head_len_q <= len_above(
         grant_head.grant.count, step_t'(head_seg)
     ) ? head_seg : grant_head.grant.count[DoutSegWidth-1:0];
@@ -374,17 +366,13 @@ module mo_rtt
     );
     head_off_one_q <= part_add(grant_head.grant.offset, step_t'(head_seg));
     head_rem_one_q <= part_sub(grant_head.grant.count, step_t'(head_seg));
-    head_off_two_q <= part_add(grant_head.grant.offset, {head_seg, 1'b0});
-    head_rem_two_q <= part_sub(grant_head.grant.count, {head_seg, 1'b0});
   end
 
   // LOAD SUMS
   // A direct grant is never a Query write. Slot counts of both length
   // outcomes are formed before the compare picks one.
   step_t                       direct_step;
-  step_t                       direct_step_two;
   logic                        direct_more;
-  logic                        direct_more_two;
   seg_len_t                    direct_len;
   logic     [ReqSlotWidth-1:0] direct_seg_slots;
   logic     [ReqSlotWidth-1:0] direct_count_slots;
@@ -392,13 +380,9 @@ module mo_rtt
   seg_len_t                    load_seg;
   part_t                       load_off_one;
   part_t                       load_rem_one;
-  part_t                       load_off_two;
-  part_t                       load_rem_two;
 
   assign direct_step = step_t'(max_seg_q);
-  assign direct_step_two = {max_seg_q, 1'b0};
   assign direct_more = len_above(grant_i.count, direct_step);
-  assign direct_more_two = len_above(grant_i.count, direct_step_two);
   assign direct_len = direct_more ? max_seg_q : grant_i.count[DoutSegWidth-1:0];
   assign direct_seg_slots = first_slots(max_seg_q);
   assign direct_count_slots = first_slots(grant_i.count[DoutSegWidth-1:0]);
@@ -408,26 +392,18 @@ module mo_rtt
   assign load_len = grant_head_valid ? head_len_q : direct_len;
   assign load_slots = grant_head_valid ? head_slots_q : direct_slots;
   assign load_more = grant_head_valid ? head_more_q : direct_more;
-  assign load_more_after = grant_head_valid ? head_more_two_q : direct_more_two;
   assign load_off_one = grant_head_valid ? head_off_one_q : part_add(grant_i.offset, direct_step);
   assign load_rem_one = grant_head_valid ? head_rem_one_q : part_sub(grant_i.count, direct_step);
-  assign load_off_two = grant_head_valid ? head_off_two_q : part_add(
-      grant_i.offset, direct_step_two
-  );
-  assign load_rem_two = grant_head_valid ? head_rem_two_q : part_sub(
-      grant_i.count, direct_step_two
-  );
 
   // STEP SUMS
   assign step_seg = step_t'(cur_seg_q);
-  assign step_off_part = part_add(sum_of(step_off_next_q), step_seg);
-  assign step_rem_part = part_sub(rem_of(step_rem_next_q), step_seg);
-  assign step_rem_more = rem_above(step_rem_next_q, step_seg);
-  assign step_more = cur_loaded_q ? load_more_two_q : step_rem_more;
-  assign step_len = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
+  assign step_off_part = part_add(cur_off_next, step_seg);
+  assign step_rem_part = part_sub(cur_rem_next, step_seg);
+  assign step_rem_more = rem_above(next_rem_part, step_seg);
+  assign step_len = step_rem_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
   assign step_seg_slots = first_slots(cur_seg_q);
   assign step_rem_slots = first_slots(cur_rem_next[DoutSegWidth-1:0]);
-  assign step_slots = step_more ? step_seg_slots : step_rem_slots;
+  assign step_slots = step_rem_more ? step_seg_slots : step_rem_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -450,9 +426,6 @@ module mo_rtt
       load_off_next_q <= load_off_one;
       load_rem_next_q <= load_rem_one;
       load_more_q     <= load_more;
-      load_off_two_q  <= load_off_two;
-      load_rem_two_q  <= load_rem_two;
-      load_more_two_q <= load_more_after;
     end
 
     if (cur_load || open_fire) begin
@@ -463,9 +436,9 @@ module mo_rtt
     end
 
     if (open_fire) begin
-      step_off_next_q <= cur_loaded_q ? load_off_two_q : step_off_part;
-      step_rem_next_q <= cur_loaded_q ? load_rem_two_q : step_rem_part;
-      step_more_q     <= step_more;
+      step_off_next_q <= step_off_part;
+      step_rem_next_q <= step_rem_part;
+      step_more_q     <= step_rem_more;
     end
   end
 
@@ -689,16 +662,6 @@ module mo_rtt
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  len_t ahead_off_one;
-  len_t ahead_rem_one;
-  len_t ahead_off_two;
-  len_t ahead_rem_two;
-
-  assign ahead_off_one = sum_of(load_off_next_q);
-  assign ahead_rem_one = rem_of(load_rem_next_q);
-  assign ahead_off_two = sum_of(load_off_two_q);
-  assign ahead_rem_two = rem_of(load_rem_two_q);
-
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni); grant_nonzero_a :
@@ -734,10 +697,6 @@ module mo_rtt
   assert property (cur_valid_q |-> cur_stop_q == stop[cur_tag_q[TagIdxWidth-1:0]]);
   tag_copies_a :
   assert property (cur_valid_q |-> cur_tag_mark_q == cur_tag_q && cur_tag_stop_q == cur_tag_q);
-  cursor_two_ahead_a :
-  assert property (cur_valid_q && cur_loaded_q |-> ahead_off_two == ahead_off_one + len_t'(cur_seg_q)
-                   && ahead_rem_two == ahead_rem_one - len_t'(cur_seg_q)
-                   && (!load_more_q || load_more_two_q == (ahead_rem_one > len_t'(cur_seg_q))));
   head_ready_valid_a :
   assert property (head_ready_q |-> grant_head_valid);
   head_prepared_a :

@@ -159,6 +159,7 @@ module mo_rtt_buf
   slot_ptr_t                commit_q;
   logic      [SlotBits-1:0] asm_q;
   logic                     wr_upper;
+  logic                     wr_upper_data_q;  // copy of wr_slot_q[0] for the row data
   logic                     seg_end_beat;
   logic                     wr_req;
   logic      [         1:0] commit_step;  // slots made readable by this write
@@ -172,17 +173,19 @@ module mo_rtt_buf
   // The requests after a failed one still return source data, so every beat
   // after the error is zeroed up to the segment end.
   assign beat_data = seg_err_q ? '0 : beat_q.data;
-  assign wr_data = {beat_data, wr_upper ? asm_q : beat_data};
+  assign wr_data = {beat_data, wr_upper_data_q ? asm_q : beat_data};
   assign req_pop = beat_valid_q && beat_q.last;
   assign commit_step = wr_slot_q[1:0] + 2'd1 - commit_q[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_slot_q <= '0;
-      commit_q  <= '0;
+      wr_upper_data_q <= 1'b0;
+      commit_q <= '0;
     end else begin
       if (beat_valid_q) begin
         wr_slot_q <= wr_slot_q + 1'b1;
+        wr_upper_data_q <= !wr_upper_data_q;
       end
       if (wr_req) begin
         commit_q <= wr_slot_q + 1'b1;
@@ -191,7 +194,7 @@ module mo_rtt_buf
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_q && !wr_upper) begin
+    if (beat_valid_q && !wr_upper_data_q) begin
       asm_q <= beat_data;
     end
   end
@@ -607,6 +610,8 @@ module mo_rtt_buf
   assert property (dout_data_valid_i |-> dout_data_i.nbytes != '0 && dout_data_i.nbytes <= 5'd16);
   full_beat_inside_a :
   assert property (dout_data_valid_i && !dout_data_i.last |-> dout_data_i.nbytes == 5'd16);
+  upper_copy_a :
+  assert property (wr_upper_data_q == wr_slot_q[0]);
   commit_behind_writer_a :
   assert property (wr_slot_q - commit_q <= slot_ptr_t'(2));
   reader_behind_commit_a :
