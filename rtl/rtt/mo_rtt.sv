@@ -190,23 +190,21 @@ module mo_rtt
   // verilator lint_on UNUSEDSIGNAL
   logic                             cur_valid_q;
 
+  // The local grant of a Query write goes first. It comes at most once per
+  // Query write, so the receive parser is never held off for long.
+  assign grant_in_valid = qry_grant_valid_i || grant_valid_i;
+  assign grant_in.grant = qry_grant_valid_i ? qry_grant_i : grant_i;
+  assign grant_in.query = qry_grant_valid_i;
+  assign grant_ready_o = grant_in_ready && !qry_grant_valid_i;
+  assign qry_grant_ready_o = grant_in_ready;
+
   // A grant that finds the cursor idle and the queue empty skips the queue and
   // loads the cursor at once, which takes two cycles off the first read. A local
   // grant always goes through the queue, which keeps its select off the cursor
   // adders.
-  assign grant_direct = grant_valid_i && !cur_valid_q && !grant_head_valid;
+  assign grant_direct = grant_valid_i && !qry_grant_valid_i && !cur_valid_q && !grant_head_valid;
   assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
   assign grant_next.query = grant_head_valid && grant_head.query;
-
-  // Into the queue the local grant of a Query write goes first. It comes at
-  // most once per Query write, so the receive parser is never held off for
-  // long. A direct grant does not wait for it, because the local grant's valid
-  // would otherwise reach every cursor enable.
-  assign grant_in_valid = qry_grant_valid_i || (grant_valid_i && !grant_direct);
-  assign grant_in.grant = qry_grant_valid_i ? qry_grant_i : grant_i;
-  assign grant_in.query = qry_grant_valid_i;
-  assign grant_ready_o = grant_direct || (grant_in_ready && !qry_grant_valid_i);
-  assign qry_grant_ready_o = grant_in_ready;
 
   mo_fifo #(
       .data_t(rtt_grant_t),
@@ -215,7 +213,7 @@ module mo_rtt
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (grant_in_valid),
+      .in_valid_i (grant_in_valid && !grant_direct),
       .in_ready_o (grant_in_ready),
       .in_data_i  (grant_in),
       .out_valid_o(grant_head_valid),
@@ -300,22 +298,30 @@ module mo_rtt
   logic               stop_kept;
   logic               stop_mark;  // the open discards the current grant
 
+  typedef logic [TagIdxWidth-1:0] tag_idx_t;
+
+  // A mark matches the looked-up entry as the fail vector does, by the whole tag.
   function automatic logic stop_of(input logic [NumTags-1:0] vector, input logic mark_a,
                                    input tag_t tag_a, input logic mark_b, input tag_t tag_b,
-                                   input tag_t tag);
-    return vector[tag[TagIdxWidth-1:0]] || (mark_a && (tag_a == tag)) || (mark_b && (tag_b == tag));
+                                   input tag_idx_t idx);
+    return vector[idx] || (mark_a && (tag_a == tag_t'(idx))) || (mark_b && (tag_b == tag_t'(idx)));
   endfunction
 
   assign stop_base = answered_i | aborting_i | failed_q;
   assign stop_mark = empty_open && !cur_query_q;
   assign stop_head = stop_of(
-      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_head.grant.tag
+      stop_base,
+      fail_valid,
+      fail_tag,
+      stop_mark,
+      cur_tag_mark_q,
+      grant_head.grant.tag[TagIdxWidth-1:0]
   );
   assign stop_direct = stop_of(
-      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_i.tag
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_i.tag[TagIdxWidth-1:0]
   );
   assign stop_kept = stop_of(
-      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, cur_tag_stop_q
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, cur_tag_stop_q[TagIdxWidth-1:0]
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
