@@ -75,6 +75,54 @@ module mo_rtt
                                               : ReqSlotWidth'(tail >> SlotShift);
   endfunction
 
+  // SEGMENT ARITHMETIC
+  // A segment step is at most 18 bits wide (twice DOUT_SEG). The sums ahead of
+  // the cursor are kept with only their low 18 bits added and the carry or
+  // borrow into the upper bits held beside them, and the upper bits take it
+  // when the sum is next used. No stage then holds more than an 18-bit add.
+  localparam int unsigned StepWidth = DoutSegWidth + 1;
+  localparam int unsigned HighWidth = LenWidth - StepWidth;
+
+  typedef logic [StepWidth-1:0] step_t;
+
+  // Sum with its upper bits not yet carried into
+  typedef struct packed {
+    logic [HighWidth-1:0] high;
+    logic                 carry;  // borrow for a remainder
+    step_t                low;
+  } part_t;
+
+  function automatic part_t part_add(input len_t base, input step_t step);
+    part_t part;
+    part.high = base[LenWidth-1:StepWidth];
+    {part.carry, part.low} = {1'b0, base[StepWidth-1:0]} + {1'b0, step};
+    return part;
+  endfunction
+
+  function automatic part_t part_sub(input len_t base, input step_t step);
+    part_t part;
+    part.high = base[LenWidth-1:StepWidth];
+    {part.carry, part.low} = {1'b0, base[StepWidth-1:0]} - {1'b0, step};
+    return part;
+  endfunction
+
+  function automatic len_t sum_of(input part_t part);
+    return {part.high + HighWidth'(part.carry), part.low};
+  endfunction
+
+  function automatic len_t rem_of(input part_t part);
+    return {part.high - HighWidth'(part.carry), part.low};
+  endfunction
+
+  // A remainder's upper bits are non-zero unless they equal the borrow.
+  function automatic logic rem_above(input part_t part, input step_t step);
+    return (part.high != HighWidth'(part.carry)) || (part.low > step);
+  endfunction
+
+  function automatic logic len_above(input len_t base, input step_t step);
+    return (|base[LenWidth-1:StepWidth]) || (base[StepWidth-1:0] > step);
+  endfunction
+
   // TAG STOP VECTOR
   logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
@@ -83,13 +131,8 @@ module mo_rtt
   tag_t               fail_tag;
   logic [NumTags-1:0] fail_set;
   tag_t               cur_tag_q;
-  // Copies of cur_tag_q for the tag decode and the stop lookup, each of which
-  // loads every bit with a 256-way tree. The keep stops synthesis from joining
-  // them with cur_tag_q.
-  (* keep *)
-  tag_t               cur_tag_mark_q;
-  (* keep *)
-  tag_t               cur_tag_stop_q;
+  tag_t               cur_tag_mark_q;  // copy for the fail mark
+  tag_t               cur_tag_stop_q;  // copy for the stop lookup
   logic               empty_open;
   logic               cur_query_q;
 
@@ -142,7 +185,6 @@ module mo_rtt
   rtt_grant_t                       grant_in;
   rtt_grant_t                       grant_head;
   rtt_grant_t                       grant_next;
-  seg_len_t                         grant_seg;
   // verilator lint_off UNUSEDSIGNAL
   logic       [GrantCountWidth-1:0] grant_count;  // not needed, ready marks full
   // verilator lint_on UNUSEDSIGNAL
@@ -164,9 +206,6 @@ module mo_rtt
   assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
   assign grant_next.query = grant_head_valid && grant_head.query;
 
-  // A Query write is one segment whatever DOUT_SEG has become since its check.
-  assign grant_seg = grant_next.query ? QuerySegBytes : max_seg_q;
-
   mo_fifo #(
       .data_t(rtt_grant_t),
       .Depth (Cfg.NumGrants)
@@ -184,11 +223,10 @@ module mo_rtt
   );
 
   // GRANT CURSOR
-  // The next offset and remainder are kept one segment ahead, so a segment opens
-  // without a 32-bit add or compare in its path. A load and a segment step each
-  // write their own sum registers, and a registered flag selects between them.
-  // The late open and load decisions then only enable registers and never steer
-  // an adder, which synthesis would otherwise share between the two cases.
+  // The cursor holds the open segment and the sums of the one after it. A load
+  // writes them to load_* and a step to step_*, and a registered flag picks the
+  // pair in use. Each sum is an 18-bit add with its upper carry held apart, so
+  // the step adds one segment to the picked pair within the cycle.
   lun_t                        cur_lun_q;
   seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
   seg_len_t                    cur_len_q;  // length of the segment that opens next
@@ -196,93 +234,193 @@ module mo_rtt
   len_t                        cur_off_q;
   len_t                        cur_rem_q;
   logic                        cur_loaded_q;  // no segment opened since the load
-  len_t                        load_off_next_q;
-  len_t                        load_rem_next_q;
+  logic                        head_ready_q;  // the prepared sums belong to the head
+  part_t                       load_off_next_q;
+  part_t                       load_rem_next_q;
   logic                        load_more_q;
-  len_t                        step_off_next_q;
-  len_t                        step_rem_next_q;
+  part_t                       step_off_next_q;
+  part_t                       step_rem_next_q;
   logic                        step_more_q;
+  part_t                       next_off_part;
+  part_t                       next_rem_part;
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
   logic                        load_more;
-  seg_len_t                    head_seg;
-  len_t                        head_off_next;
-  len_t                        head_rem_next;
-  logic                        head_more;
-  len_t                        direct_off_next;
-  len_t                        direct_rem_next;
-  logic                        direct_more;
-  logic                        step_more;
   seg_len_t                    load_len;
+  logic     [ReqSlotWidth-1:0] load_slots;
+  step_t                       step_seg;
+  part_t                       step_off_part;
+  part_t                       step_rem_part;
+  logic                        step_rem_more;
   seg_len_t                    step_len;
+  logic     [ReqSlotWidth-1:0] step_slots;
+  logic     [ReqSlotWidth-1:0] step_seg_slots;
+  logic     [ReqSlotWidth-1:0] step_rem_slots;
   logic                        cur_stop_q;  // stop of cur_tag_q
   logic                        cur_finish;
   logic                        cur_free;
   logic                        cur_load;
   logic                        open_fire;
 
-  assign cur_off_next = cur_loaded_q ? load_off_next_q : step_off_next_q;
-  assign cur_rem_next = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
-  assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
-  assign load_more    = grant_head_valid ? head_more : direct_more;
-  assign step_more    = cur_rem_next > len_t'(cur_seg_q);
-  assign load_len     = load_more ? grant_seg : grant_next.grant.count[DoutSegWidth-1:0];
-  assign step_len     = step_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
+  assign next_off_part = cur_loaded_q ? load_off_next_q : step_off_next_q;
+  assign next_rem_part = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
+  assign cur_off_next  = sum_of(next_off_part);
+  assign cur_rem_next  = rem_of(next_rem_part);
+  assign cur_more      = cur_loaded_q ? load_more_q : step_more_q;
 
-  assign cur_finish   = open_fire && (empty_open || !cur_more);
-  assign cur_free     = !cur_valid_q || cur_finish;
-  assign cur_load     = cur_free && (grant_head_valid || grant_direct);
-  assign grant_pop    = cur_free;
+  // A grant loads only into an idle cursor, a cycle after the previous grant
+  // opened its last segment. The load and the queue pop then never wait on
+  // the segment open, which comes late from the request port.
+  assign cur_finish    = open_fire && (empty_open || !cur_more);
+  assign cur_free      = !cur_valid_q;
+  assign cur_load      = cur_free && ((grant_head_valid && head_ready_q) || grant_direct);
+  assign grant_pop     = cur_free && head_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-    end else if (cur_free) begin
-      cur_valid_q <= grant_head_valid || grant_direct;
+    end else if (cur_load) begin
+      cur_valid_q <= 1'b1;
+    end else if (cur_finish) begin
+      cur_valid_q <= 1'b0;
     end
   end
 
   // STOP LOOKUP
   // The stop flag of the current grant is looked up a cycle ahead, from the
-  // next state of the stop vector, for the grant being loaded or the one kept.
-  // The tag-indexed mux then stays off the cursor adders and the grant pop.
-  logic [NumTags-1:0] stop_next;
+  // next state of the stop vector, for the queue head, a direct grant and the
+  // grant kept, and the load only picks a result. The two tag marks are
+  // compared with the tag instead of being decoded into the vector first.
+  logic [NumTags-1:0] stop_base;
+  logic               stop_head;
+  logic               stop_direct;
+  logic               stop_kept;
+  logic               stop_mark;  // the open discards the current grant
 
-  assign stop_next = answered_i | aborting_i | failed_q | fail_set;
+  typedef logic [TagIdxWidth-1:0] tag_idx_t;
+
+  // A mark matches the looked-up entry as the fail vector does, by the whole tag.
+  function automatic logic stop_of(input logic [NumTags-1:0] vector, input logic mark_a,
+                                   input tag_t tag_a, input logic mark_b, input tag_t tag_b,
+                                   input tag_idx_t idx);
+    return vector[idx] || (mark_a && (tag_a == tag_t'(idx))) || (mark_b && (tag_b == tag_t'(idx)));
+  endfunction
+
+  assign stop_base = answered_i | aborting_i | failed_q;
+  assign stop_mark = empty_open && !cur_query_q;
+  assign stop_head = stop_of(
+      stop_base,
+      fail_valid,
+      fail_tag,
+      stop_mark,
+      cur_tag_mark_q,
+      grant_head.grant.tag[TagIdxWidth-1:0]
+  );
+  assign stop_direct = stop_of(
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, grant_i.tag[TagIdxWidth-1:0]
+  );
+  assign stop_kept = stop_of(
+      stop_base, fail_valid, fail_tag, stop_mark, cur_tag_mark_q, cur_tag_stop_q[TagIdxWidth-1:0]
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_stop_q <= 1'b0;
-    end else if (cur_load) begin
-      cur_stop_q <= stop_next[grant_next.grant.tag[TagIdxWidth-1:0]];
     end else if (cur_valid_q) begin
-      cur_stop_q <= stop_next[cur_tag_stop_q[TagIdxWidth-1:0]];
+      cur_stop_q <= stop_kept;
+    end else if (cur_load) begin
+      cur_stop_q <= grant_head_valid ? stop_head : stop_direct;
     end
   end
 
+  // HEAD PREPARATION
+  // The sums of the queue head are registered a cycle before it can load, so
+  // only a direct grant has arithmetic in the load cycle. A new head waits one
+  // cycle, which a grant queued behind a busy cursor never sees.
+  seg_len_t                    head_seg;
+  seg_len_t                    head_seg_q;
+  seg_len_t                    head_len_q;
+  logic     [ReqSlotWidth-1:0] head_slots_q;
+  part_t                       head_off_one_q;
+  part_t                       head_rem_one_q;
+  logic                        head_more_q;
+
+  // A Query write is one segment whatever DOUT_SEG has become since its check.
+  assign head_seg = grant_head.query ? QuerySegBytes : max_seg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= 1'b0;
+    end else begin
+      head_ready_q <= grant_head_valid && !grant_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_seg_q <= head_seg;
+    head_more_q <= len_above(grant_head.grant.count, step_t'(head_seg));
+    head_len_q <= len_above(
+        grant_head.grant.count, step_t'(head_seg)
+    ) ? head_seg : grant_head.grant.count[DoutSegWidth-1:0];
+    head_slots_q <= len_above(
+        grant_head.grant.count, step_t'(head_seg)
+    ) ? first_slots(
+        head_seg
+    ) : first_slots(
+        grant_head.grant.count[DoutSegWidth-1:0]
+    );
+    head_off_one_q <= part_add(grant_head.grant.offset, step_t'(head_seg));
+    head_rem_one_q <= part_sub(grant_head.grant.count, step_t'(head_seg));
+  end
+
   // LOAD SUMS
-  // The load sums are formed for the queue head and for a direct grant apart,
-  // and the head valid flag only picks a result, so it stays off the adders.
-  // A direct grant is never a Query write.
-  assign head_seg        = grant_head.query ? QuerySegBytes : max_seg_q;
-  assign head_off_next   = grant_head.grant.offset + len_t'(head_seg);
-  assign head_rem_next   = grant_head.grant.count - len_t'(head_seg);
-  assign head_more       = grant_head.grant.count > len_t'(head_seg);
-  assign direct_off_next = grant_i.offset + len_t'(max_seg_q);
-  assign direct_rem_next = grant_i.count - len_t'(max_seg_q);
-  assign direct_more     = grant_i.count > len_t'(max_seg_q);
+  // A direct grant is never a Query write. Slot counts of both length
+  // outcomes are formed before the compare picks one.
+  step_t                       direct_step;
+  logic                        direct_more;
+  seg_len_t                    direct_len;
+  logic     [ReqSlotWidth-1:0] direct_seg_slots;
+  logic     [ReqSlotWidth-1:0] direct_count_slots;
+  logic     [ReqSlotWidth-1:0] direct_slots;
+  seg_len_t                    load_seg;
+  part_t                       load_off_one;
+  part_t                       load_rem_one;
+
+  assign direct_step = step_t'(max_seg_q);
+  assign direct_more = len_above(grant_i.count, direct_step);
+  assign direct_len = direct_more ? max_seg_q : grant_i.count[DoutSegWidth-1:0];
+  assign direct_seg_slots = first_slots(max_seg_q);
+  assign direct_count_slots = first_slots(grant_i.count[DoutSegWidth-1:0]);
+  assign direct_slots = direct_more ? direct_seg_slots : direct_count_slots;
+
+  assign load_seg = grant_head_valid ? head_seg_q : max_seg_q;
+  assign load_len = grant_head_valid ? head_len_q : direct_len;
+  assign load_slots = grant_head_valid ? head_slots_q : direct_slots;
+  assign load_more = grant_head_valid ? head_more_q : direct_more;
+  assign load_off_one = grant_head_valid ? head_off_one_q : part_add(grant_i.offset, direct_step);
+  assign load_rem_one = grant_head_valid ? head_rem_one_q : part_sub(grant_i.count, direct_step);
+
+  // STEP SUMS
+  assign step_seg = step_t'(cur_seg_q);
+  assign step_off_part = part_add(cur_off_next, step_seg);
+  assign step_rem_part = part_sub(cur_rem_next, step_seg);
+  assign step_rem_more = rem_above(next_rem_part, step_seg);
+  assign step_len = step_rem_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
+  assign step_seg_slots = first_slots(cur_seg_q);
+  assign step_rem_slots = first_slots(cur_rem_next[DoutSegWidth-1:0]);
+  assign step_slots = step_rem_more ? step_seg_slots : step_rem_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_loaded_q <= 1'b0;
-    end else if (cur_load) begin
-      cur_loaded_q <= 1'b1;
-    end else if (open_fire) begin
-      cur_loaded_q <= 1'b0;
+    end else if (cur_load || open_fire) begin
+      cur_loaded_q <= !cur_valid_q;
     end
   end
 
+  // A load only meets an idle cursor and a step a busy one, so the cursor
+  // state picks the new values and the late load and open only enable.
   always_ff @(posedge clk_i) begin
     if (cur_load) begin
       cur_tag_q       <= grant_next.grant.tag;
@@ -290,87 +428,95 @@ module mo_rtt
       cur_tag_stop_q  <= grant_next.grant.tag;
       cur_lun_q       <= grant_next.grant.lun;
       cur_query_q     <= grant_next.query;
-      cur_off_q       <= grant_next.grant.offset;
-      cur_rem_q       <= grant_next.grant.count;
-      cur_seg_q       <= grant_seg;
-      cur_len_q       <= load_len;
-      cur_slots_q     <= first_slots(load_len);
-      load_off_next_q <= grant_head_valid ? head_off_next : direct_off_next;
-      load_rem_next_q <= grant_head_valid ? head_rem_next : direct_rem_next;
+      cur_seg_q       <= load_seg;
+      load_off_next_q <= load_off_one;
+      load_rem_next_q <= load_rem_one;
       load_more_q     <= load_more;
-    end else if (open_fire) begin
-      cur_off_q   <= cur_off_next;
-      cur_rem_q   <= cur_rem_next;
-      cur_len_q   <= step_len;
-      cur_slots_q <= first_slots(step_len);
     end
 
-    // Also written when a load takes over in the same cycle, so the step sums
-    // never depend on the load decision.
+    if (cur_load || open_fire) begin
+      cur_off_q   <= cur_valid_q ? cur_off_next : grant_next.grant.offset;
+      cur_rem_q   <= cur_valid_q ? cur_rem_next : grant_next.grant.count;
+      cur_len_q   <= cur_valid_q ? step_len : load_len;
+      cur_slots_q <= cur_valid_q ? step_slots : load_slots;
+    end
+
     if (open_fire) begin
-      step_off_next_q <= cur_off_next + len_t'(cur_seg_q);
-      step_rem_next_q <= cur_rem_next - len_t'(cur_seg_q);
-      step_more_q     <= step_more;
+      step_off_next_q <= step_off_part;
+      step_rem_next_q <= step_rem_part;
+      step_more_q     <= step_rem_more;
     end
   end
 
   // SEGMENT AND REQUEST ISSUE
   localparam int unsigned ReqCountWidth = LenWidth - ReqShift;
 
-  logic                            seg_active_q;
-  seg_len_t                        seg_rem_q;
-  seg_len_t                        seg_rem_next;
-  logic         [ReqSlotWidth-1:0] seg_slots_q;  // slots of the next request
-  len_t                            seg_off_q;
-  tag_t                            seg_tag_q;
-  seg_id_t                         seg_sid_q;
-  seg_id_t                         seg_id_q;
-  logic         [  SpaceWidth-1:0] space_q;
-  logic         [  SpaceWidth-1:0] release_slots;
+  logic                             seg_active_q;
+  logic                             seg_active_pick_q;  // copy that steers the request fields
+  seg_len_t                         seg_rem_q;
+  seg_len_t                         seg_rem_next;
+  logic         [ ReqSlotWidth-1:0] seg_slots_q;  // slots of the next request
+  len_t                             seg_off_q;
+  tag_t                             seg_tag_q;
+  seg_id_t                          seg_sid_q;
+  seg_id_t                          seg_id_q;
+  logic         [   SpaceWidth-1:0] space_q;
+  logic         [   SpaceWidth-1:0] release_slots;
   // Both space outcomes are kept as nets. Synthesis otherwise folds the issue
   // select into the subtrahend, and the late issue then waits on the adder.
   (* keep *)
-  logic         [  SpaceWidth-1:0] space_kept;
+  logic         [   SpaceWidth-1:0] space_kept;
   (* keep *)
-  logic         [  SpaceWidth-1:0] space_taken;
-  logic                            at_boundary;
-  seg_len_t                        new_len;
-  seg_len_t                        req_rem;
-  len_t                            req_off;
-  logic                            req_big;
-  logic         [ ReqLenWidth-1:0] req_len;
-  logic         [ReqSlotWidth-1:0] req_slots;
-  logic                            req_last;
-  logic                            out_free;
-  logic                            can_issue;
-  logic                            issue;
-  logic                            seg_open;
-  logic                            seg_push_ready;
-  seg_rec_t                        seg_push;
-  logic                            req_push_ready;
-  req_rec_t                        req_push;
-  logic                            dout_rd_valid_q;
-  dout_rd_req_t                    dout_rd_q;
+  logic         [   SpaceWidth-1:0] space_taken;
+  logic                             at_boundary;
+  seg_len_t                         new_len;
+  seg_len_t                         req_rem;
+  len_t                             req_off;
+  logic                             req_big;
+  logic         [  ReqLenWidth-1:0] req_len;
+  logic         [ ReqSlotWidth-1:0] req_slots;
+  logic                             req_last;
+  logic                             out_free;
+  logic                             can_issue;
+  logic                             space_open;
+  logic                             space_next;
+  logic         [ReqCountWidth-1:0] req_page;
+  logic         [ReqCountWidth-1:0] seg_page_next;
+  logic         [ReqCountWidth-1:0] cur_page_next;
+  logic                             issue;
+  logic                             seg_open;
+  logic                             seg_push_ready;
+  seg_rec_t                         seg_push;
+  logic                             req_push_ready;
+  req_rec_t                         req_push;
+  logic                             dout_rd_valid_q;
+  dout_rd_req_t                     dout_rd_q;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
   assign new_len = cur_len_q;
 
   // The first request of a segment leaves in the cycle the segment opens.
-  assign req_rem = seg_active_q ? seg_rem_q : new_len;
-  assign req_off = seg_active_q ? seg_off_q : cur_off_q;
+  assign req_rem = seg_active_pick_q ? seg_rem_q : new_len;
+  assign req_off = seg_active_pick_q ? seg_off_q : cur_off_q;
   assign req_big = |req_rem[DoutSegWidth-1:ReqShift];
   assign req_len = req_big ? ReqLenWidth'(ReqBytes) : ReqLenWidth'(req_rem[ReqShift-1:0]);
   // Slot counts are registered with the lengths, so the space check and the
   // space update start from flip-flops.
-  assign req_slots = seg_active_q ? seg_slots_q : cur_slots_q;
+  assign req_slots = seg_active_pick_q ? seg_slots_q : cur_slots_q;
   assign req_last = !req_big || (req_rem == seg_len_t'(ReqBytes));
   assign seg_rem_next = {req_rem[DoutSegWidth-1:ReqShift] - 1'b1, req_rem[ReqShift-1:0]};
+  assign seg_page_next = seg_off_q[LenWidth-1:ReqShift] + ReqCountWidth'(1);
+  assign cur_page_next = cur_off_q[LenWidth-1:ReqShift] + ReqCountWidth'(1);
+  assign req_page = seg_active_pick_q ? seg_page_next : cur_page_next;
 
   assign space_kept = space_q + release_slots;
   assign space_taken = space_kept - SpaceWidth'(req_slots);
 
+  // Both space checks are made before the segment state picks one.
+  assign space_open = space_q >= SpaceWidth'(cur_slots_q);
+  assign space_next = space_q >= SpaceWidth'(seg_slots_q);
   assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
-  assign can_issue = out_free && req_push_ready && (space_q >= SpaceWidth'(req_slots));
+  assign can_issue = out_free && req_push_ready && (seg_active_q ? space_next : space_open);
   assign seg_open = at_boundary && !cur_stop_q && seg_push_ready && can_issue;
   assign issue = seg_open || (seg_active_q && can_issue);
   assign empty_open = at_boundary && cur_stop_q && seg_push_ready;
@@ -388,20 +534,22 @@ module mo_rtt
   end
 
   always_comb begin
-    req_push.seg_id = seg_active_q ? seg_sid_q : seg_id_q;
-    req_push.tag = seg_active_q ? seg_tag_q : cur_tag_q;
+    req_push.seg_id = seg_active_pick_q ? seg_sid_q : seg_id_q;
+    req_push.tag = seg_active_pick_q ? seg_tag_q : cur_tag_q;
     req_push.seg_end = req_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seg_active_q <= 1'b0;
+      seg_active_pick_q <= 1'b0;
       seg_id_q <= '0;
       space_q <= SpaceWidth'(UsableSlots);
       dout_rd_valid_q <= 1'b0;
     end else begin
       if (issue) begin
         seg_active_q <= !req_last;
+        seg_active_pick_q <= !req_last;
       end
       if (open_fire) begin
         seg_id_q <= seg_id_q + 1'b1;
@@ -421,7 +569,7 @@ module mo_rtt
     if (issue) begin
       seg_rem_q <= seg_rem_next;
       seg_slots_q <= first_slots(seg_rem_next);
-      seg_off_q <= {req_off[LenWidth-1:ReqShift] + ReqCountWidth'(1), req_off[ReqShift-1:0]};
+      seg_off_q <= {req_page, req_off[ReqShift-1:0]};
       dout_rd_q.tag <= req_push.tag;
       dout_rd_q.offset <= req_off;
       dout_rd_q.length <= len_t'(req_len);
@@ -555,6 +703,19 @@ module mo_rtt
   assert property (cur_valid_q |-> cur_stop_q == stop[cur_tag_q[TagIdxWidth-1:0]]);
   tag_copies_a :
   assert property (cur_valid_q |-> cur_tag_mark_q == cur_tag_q && cur_tag_stop_q == cur_tag_q);
+  head_ready_valid_a :
+  assert property (head_ready_q |-> grant_head_valid);
+  head_prepared_a :
+  assert property (head_ready_q && $stable(
+      max_seg_q
+  ) |-> head_seg_q == head_seg && sum_of(
+      head_off_one_q
+  ) == grant_head.grant.offset + len_t'(head_seg) && rem_of(
+      head_rem_one_q
+  ) == grant_head.grant.count - len_t'(head_seg) &&
+      head_more_q == (grant_head.grant.count > len_t'(head_seg)));
+  active_copy_a :
+  assert property (seg_active_pick_q == seg_active_q);
   lost_no_pile_a :
   assert property (!(lost_wait_q && open_lost && read_lost));
 `endif

@@ -159,6 +159,7 @@ module mo_rtt_buf
   slot_ptr_t                commit_q;
   logic      [SlotBits-1:0] asm_q;
   logic                     wr_upper;
+  logic                     wr_upper_data_q;  // copy of wr_slot_q[0] for the row data
   logic                     seg_end_beat;
   logic                     wr_req;
   logic      [         1:0] commit_step;  // slots made readable by this write
@@ -172,17 +173,19 @@ module mo_rtt_buf
   // The requests after a failed one still return source data, so every beat
   // after the error is zeroed up to the segment end.
   assign beat_data = seg_err_q ? '0 : beat_q.data;
-  assign wr_data = {beat_data, wr_upper ? asm_q : beat_data};
+  assign wr_data = {beat_data, wr_upper_data_q ? asm_q : beat_data};
   assign req_pop = beat_valid_q && beat_q.last;
   assign commit_step = wr_slot_q[1:0] + 2'd1 - commit_q[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_slot_q <= '0;
-      commit_q  <= '0;
+      wr_upper_data_q <= 1'b0;
+      commit_q <= '0;
     end else begin
       if (beat_valid_q) begin
         wr_slot_q <= wr_slot_q + 1'b1;
+        wr_upper_data_q <= !wr_upper_data_q;
       end
       if (wr_req) begin
         commit_q <= wr_slot_q + 1'b1;
@@ -191,7 +194,7 @@ module mo_rtt_buf
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_q && !wr_upper) begin
+    if (beat_valid_q && !wr_upper_data_q) begin
       asm_q <= beat_data;
     end
   end
@@ -262,6 +265,9 @@ module mo_rtt_buf
 
   // READER
   logic                              gd_out_now;
+  logic                              gd_out_held;  // the offered beat closes a grant
+  logic                              beat_valid_out_q;
+  logic                              beat_gd_q;
   logic                              head_stop;
   logic                              qry_close;
   slot_ptr_t                         avail_q;  // commit_q - rd_slot_q
@@ -273,6 +279,11 @@ module mo_rtt_buf
   logic                              dout_seg_valid_q;
   dout_seg_t                         dout_seg_q;
   logic                              rd_upper;
+  logic                              beats_in_two;  // beats_left_q <= 2
+  logic                              beats_in_four;  // beats_left_q <= 4
+  logic                              avail_one;
+  logic                              avail_two;
+  logic                              rd_ready;  // a row read is due unless a write takes the port
   logic                              two_slots;
   logic      [                  1:0] row_slots;
   logic      [RowWordCountWidth-1:0] row_cap;
@@ -316,16 +327,21 @@ module mo_rtt_buf
   assign drop_tag_o = head.tag;
 
   // Row reads while streaming
+  // The row end is found by comparing the beats left with both row sizes at
+  // once, so no compare waits on the picked size.
   assign rd_upper = rd_slot_q[0];
-  assign two_slots = !rd_upper && (beats_left_q > SegBeatWidth'(2));
+  assign beats_in_two = beats_left_q <= SegBeatWidth'(2);
+  assign beats_in_four = beats_left_q <= SegBeatWidth'(RowWords);
+  assign two_slots = !rd_upper && !beats_in_two;
   assign row_slots = two_slots ? 2'd2 : 2'd1;
   assign row_cap = rd_upper ? RowWordCountWidth'(2) : RowWordCountWidth'(RowWords);
-  assign row_words = (beats_left_q < SegBeatWidth'(row_cap)) ? RowWordCountWidth'(beats_left_q)
-                                                             : row_cap;
-  assign row_seg_last = (beats_left_q == SegBeatWidth'(row_words));
+  assign row_seg_last = rd_upper ? beats_in_two : beats_in_four;
+  assign row_words = row_seg_last ? RowWordCountWidth'(beats_left_q) : row_cap;
   assign row_room = (row_count + RowCountWidth'(meta_valid_q)) < RowCountWidth'(RowDepth);
-  assign rd_issue = (rd_state_q == RdStream) && !wr_req && row_room
-                  && (avail_q >= slot_ptr_t'(row_slots));
+  assign avail_one = avail_q != '0;
+  assign avail_two = avail_q >= slot_ptr_t'(2);
+  assign rd_ready = (rd_state_q == RdStream) && row_room && (two_slots ? avail_two : avail_one);
+  assign rd_issue = rd_ready && !wr_req;
 
   // Dropped data is let go as soon as it is committed.
   assign drop_short = SegSlotWidth'(avail_q) < slots_left_q;
@@ -341,9 +357,12 @@ module mo_rtt_buf
   assign drop_left = drop_short ? slots_left_q - SegSlotWidth'(avail_q) : '0;
 
   // A grant closes here when it was discarded, and the output side has the port first.
+  // The reader waits while the last beat of a grant is offered, whether or not
+  // it is taken, so the transmit ready never reaches the record queue.
   // A Query write holds no grant of the receive parser, so it closes with a
   // discard record to the transmit builder instead.
-  assign gd_rd_now = !gd_out_now && !head.query
+  assign gd_out_held = beat_valid_out_q && beat_gd_q;
+  assign gd_rd_now = !gd_out_held && !head.query
                    && (((rd_state_q == RdIdle) && head_valid && head.empty)
                        || (drop_done && head.grant_last));
   assign qry_close = head_valid && head.query && seg_out_free
@@ -372,23 +391,34 @@ module mo_rtt_buf
   end
 
   // The readable count is kept as a register, so the drop amount is one compare
-  // away from it rather than a subtract and a compare.
+  // away from it rather than a subtract and a compare. A row read never meets
+  // a row write, so the read step is formed without the write request and the
+  // write request only picks a sum.
   always_comb begin
     rd_step = '0;
-    if (rd_state_q == RdStream && rd_issue) begin
+    if (rd_ready) begin
       rd_step = slot_ptr_t'(row_slots);
     end
   end
+
+  // The write request picks its sum with gates rather than a multiplexer,
+  // which synthesis would otherwise fold into one adder behind the request.
+  slot_ptr_t avail_written;
+  slot_ptr_t avail_read;
+  slot_ptr_t avail_next;
+
+  assign avail_written = avail_q + slot_ptr_t'(commit_step);
+  assign avail_read = avail_q - rd_step;
+  assign avail_next = ({SlotPtrWidth{wr_req}} & avail_written)
+                    | ({SlotPtrWidth{!wr_req}} & avail_read);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
     end else if (drop_step) begin
       avail_q <= drop_avail;
-    end else if (wr_req) begin
-      avail_q <= avail_q + slot_ptr_t'(commit_step) - rd_step;
     end else begin
-      avail_q <= avail_q - rd_step;
+      avail_q <= avail_next;
     end
   end
 
@@ -517,9 +547,7 @@ module mo_rtt_buf
   logic       [WordIdxWidth-1:0] word_sel;
   logic                          row_last_word;
   logic                          beat_load;
-  logic                          beat_valid_out_q;
   dout_beat_t                    beat_out_q;
-  logic                          beat_gd_q;
   tag_t                          beat_tag_q;
 
   assign word_sel = row_head.meta.first + word_cnt_q;
@@ -582,6 +610,8 @@ module mo_rtt_buf
   assert property (dout_data_valid_i |-> dout_data_i.nbytes != '0 && dout_data_i.nbytes <= 5'd16);
   full_beat_inside_a :
   assert property (dout_data_valid_i && !dout_data_i.last |-> dout_data_i.nbytes == 5'd16);
+  upper_copy_a :
+  assert property (wr_upper_data_q == wr_slot_q[0]);
   commit_behind_writer_a :
   assert property (wr_slot_q - commit_q <= slot_ptr_t'(2));
   reader_behind_commit_a :
