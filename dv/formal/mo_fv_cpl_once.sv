@@ -298,15 +298,15 @@ module mo_fv_cpl_once
 
   always_comb begin
     int unsigned slot;
-    flight_tag[0] = u_cpl.u_flight.out_data_q.tag;
-    flight_tm[0]  = u_cpl.u_flight.out_data_q.tm;
+    flight_tag[0] = u_cpl.u_flight.gen_output_stage.out_data_q.tag;
+    flight_tm[0]  = u_cpl.u_flight.gen_output_stage.out_data_q.tm;
     for (int unsigned k = 1; k < FlightDepth; k++) begin
-      slot = 32'(u_cpl.u_flight.gen_ring.rd_ptr_q) + k - 1;
+      slot = 32'(u_cpl.u_flight.gen_output_stage.gen_ring.rd_ptr_q) + k - 1;
       if (slot >= FlightRing) begin
         slot = slot - FlightRing;
       end
-      flight_tag[k] = u_cpl.u_flight.gen_ring.ring_q[slot[2:0]].tag;
-      flight_tm[k]  = u_cpl.u_flight.gen_ring.ring_q[slot[2:0]].tm;
+      flight_tag[k] = u_cpl.u_flight.gen_output_stage.gen_ring.ring_q[slot[2:0]].tag;
+      flight_tm[k]  = u_cpl.u_flight.gen_output_stage.gen_ring.ring_q[slot[2:0]].tm;
     end
   end
 
@@ -347,14 +347,14 @@ module mo_fv_cpl_once
       // Queue occupancy
       flight_fifo :
       assert (flight_count <= 4'(FlightDepth)
-              && flight_count == 4'(u_cpl.u_flight.gen_ring.ring_count_q)
+              && flight_count == 4'(u_cpl.u_flight.gen_output_stage.gen_ring.ring_count_q)
                                  + 4'(u_cpl.u_flight.out_valid_q)
               && u_cpl.u_flight.out_valid_q == (flight_count != '0)
-              && u_cpl.u_flight.gen_ring.rd_ptr_q < 3'(FlightRing)
-              && u_cpl.u_flight.gen_ring.wr_ptr_q < 3'(FlightRing)
-              && 32'(u_cpl.u_flight.gen_ring.wr_ptr_q)
-                 == (32'(u_cpl.u_flight.gen_ring.rd_ptr_q)
-                     + 32'(u_cpl.u_flight.gen_ring.ring_count_q)) % FlightRing);
+              && u_cpl.u_flight.gen_output_stage.gen_ring.rd_ptr_q < 3'(FlightRing)
+              && u_cpl.u_flight.gen_output_stage.gen_ring.wr_ptr_q < 3'(FlightRing)
+              && 32'(u_cpl.u_flight.gen_output_stage.gen_ring.wr_ptr_q)
+                 == (32'(u_cpl.u_flight.gen_output_stage.gen_ring.rd_ptr_q)
+                     + 32'(u_cpl.u_flight.gen_output_stage.gen_ring.ring_count_q)) % FlightRing);
       out_fifo :
       assert (out_count == 2'(u_cpl.u_out.gen_ring.ring_count_q) + 2'(u_cpl.u_out.out_valid_q)
               && u_cpl.u_out.out_valid_q == (out_count != '0)

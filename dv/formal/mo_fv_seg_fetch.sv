@@ -321,10 +321,10 @@ module mo_fv_seg_fetch
   assign seg_size = (glb_cfg_q.max_dout_seg < DoutSegWidth'(64)) ? DoutSegWidth'(64)
                   : {glb_cfg_q.max_dout_seg[DoutSegWidth-1:3], 3'b000};
   assign grant_head_valid = u_rtt.u_grants.out_valid_q;
-  assign grant_head_rec = u_rtt.u_grants.out_data_q;
+  assign grant_head_rec = u_rtt.u_grants.gen_output_stage.out_data_q;
   assign grant_head = grant_head_rec.grant;
-  assign grant_ring_valid = u_rtt.u_grants.gen_ring.ring_count_q != '0;
-  assign grant_ring_rec = u_rtt.u_grants.gen_ring.ring_q[0];
+  assign grant_ring_valid = u_rtt.u_grants.gen_output_stage.gen_ring.ring_count_q != '0;
+  assign grant_ring_rec = u_rtt.u_grants.gen_output_stage.gen_ring.ring_q[0];
   assign grant_ring = grant_ring_rec.grant;
   assign cursor_on_watch = u_rtt.cur_valid_q && u_rtt.cur_tag_q == tag_t'(watch_q);
   assign head_on_watch = grant_head_valid && grant_head.tag == tag_t'(watch_q);
@@ -340,10 +340,10 @@ module mo_fv_seg_fetch
       next_in_range : assert ({1'b0, watch_next_q} <= {1'b0, MaxTransferBytes});
       fifo_count :
       assert (u_rtt.u_grants.count_q
-                           == u_rtt.u_grants.gen_ring.ring_count_q
+                           == u_rtt.u_grants.gen_output_stage.gen_ring.ring_count_q
                               + 2'(u_rtt.u_grants.out_valid_q)
                            && (!grant_ring_valid || grant_head_valid)
-                           && u_rtt.u_grants.gen_ring.ring_count_q <= 2'd1);
+                           && u_rtt.u_grants.gen_output_stage.gen_ring.ring_count_q <= 2'd1);
       if (grant_head_valid) begin
         head_nonzero : assert (grant_head.count != '0 && 32'(grant_head.tag) < NumTags);
       end

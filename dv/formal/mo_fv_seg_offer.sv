@@ -172,9 +172,9 @@ module mo_fv_seg_offer
   seg_rec_t       head;
   logic           head_valid;
 
-  assign rd_ptr     = u_buf.u_segs.gen_ring.rd_ptr_q;
-  assign wr_ptr     = u_buf.u_segs.gen_ring.wr_ptr_q;
-  assign ring_count = u_buf.u_segs.gen_ring.ring_count_q;
+  assign rd_ptr     = u_buf.u_segs.gen_output_stage.gen_ring.rd_ptr_q;
+  assign wr_ptr     = u_buf.u_segs.gen_output_stage.gen_ring.wr_ptr_q;
+  assign ring_count = u_buf.u_segs.gen_output_stage.gen_ring.ring_count_q;
   assign head       = u_buf.u_segs.out_data_q;
   assign head_valid = u_buf.u_segs.out_valid_q;
   assign head_copy  = 2'(head_valid && seg_covers(head) && u_buf.rd_state_q != 2'd1);
@@ -190,7 +190,7 @@ module mo_fv_seg_offer
     for (int unsigned i = 0; i < RingDepth; i++) begin
       logic [4:0] distance;
       distance = (5'(i) >= 5'(rd_ptr)) ? 5'(i) - 5'(rd_ptr) : 5'(i) + 5'(RingDepth) - 5'(rd_ptr);
-      if (distance < ring_count && seg_covers(u_buf.u_segs.gen_ring.ring_q[i])) begin
+      if (distance < ring_count && seg_covers(u_buf.u_segs.gen_output_stage.gen_ring.ring_q[i])) begin
         ring_copies = ring_copies + 1'b1;
       end
     end

@@ -3,7 +3,7 @@ module tb_common;
 
   import mo_ram_pkg::*;
 
-  localparam int unsigned NumChecks = 23;
+  localparam int unsigned NumChecks = 27;
   localparam int unsigned RunCycles = 20000;
   localparam int unsigned ResetCycle = 9000;
 
@@ -75,6 +75,52 @@ module tb_common;
       .seed_i(seed),
       .errors_o(errors[4]),
       .moved_o(moved[4])
+  );
+
+  // FIFOS READ FROM THE RING
+  tb_fifo_check #(
+      .Depth(1),
+      .RingOutput(1'b1),
+      .Salt(24)
+  ) u_ring_fifo1 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .seed_i(seed),
+      .errors_o(errors[23]),
+      .moved_o(moved[23])
+  );
+  tb_fifo_check #(
+      .Depth(2),
+      .RingOutput(1'b1),
+      .Salt(25)
+  ) u_ring_fifo2 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .seed_i(seed),
+      .errors_o(errors[24]),
+      .moved_o(moved[24])
+  );
+  tb_fifo_check #(
+      .Depth(3),
+      .RingOutput(1'b1),
+      .Salt(26)
+  ) u_ring_fifo3 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .seed_i(seed),
+      .errors_o(errors[25]),
+      .moved_o(moved[25])
+  );
+  tb_fifo_check #(
+      .Depth(8),
+      .RingOutput(1'b1),
+      .Salt(27)
+  ) u_ring_fifo8 (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .seed_i(seed),
+      .errors_o(errors[26]),
+      .moved_o(moved[26])
   );
 
   // ARBITERS

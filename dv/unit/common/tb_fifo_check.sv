@@ -2,6 +2,7 @@
 module tb_fifo_check #(
     parameter int unsigned Depth = 4,
     parameter bit UseSkid = 1'b0,
+    parameter bit RingOutput = 1'b0,
     parameter int unsigned Salt = 0
 ) (
     input  logic        clk_i,
@@ -39,8 +40,9 @@ module tb_fifo_check #(
     assign count = '0;
   end else begin : gen_fifo
     mo_fifo #(
-        .data_t(data_t),
-        .Depth (Depth)
+        .data_t    (data_t),
+        .Depth     (Depth),
+        .RingOutput(RingOutput)
     ) u_dut (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
