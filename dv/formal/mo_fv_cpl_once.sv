@@ -288,8 +288,8 @@ module mo_fv_cpl_once
 
   assign flight_count = u_cpl.u_flight.count_q;
   assign out_count    = u_cpl.u_out.count_q;
-  assign out_entry[0] = u_cpl.u_out.out_data_q.data;
-  assign out_entry[1] = u_cpl.u_out.gen_ring.ring_q[0].data;
+  assign out_entry[0] = u_cpl.u_out.gen_ring_output.ring_q[u_cpl.u_out.gen_ring_output.rd_ptr_q].data;
+  assign out_entry[1] = u_cpl.u_out.gen_ring_output.ring_q[!u_cpl.u_out.gen_ring_output.rd_ptr_q].data;
   assign info_rd      = u_cpl.u_info.gen_flops.rd_data_q;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_info
@@ -356,9 +356,14 @@ module mo_fv_cpl_once
                  == (32'(u_cpl.u_flight.gen_output_stage.gen_ring.rd_ptr_q)
                      + 32'(u_cpl.u_flight.gen_output_stage.gen_ring.ring_count_q)) % FlightRing);
       out_fifo :
-      assert (out_count == 2'(u_cpl.u_out.gen_ring.ring_count_q) + 2'(u_cpl.u_out.out_valid_q)
+      assert (out_count <= 2'd2
+              && u_cpl.u_out.gen_ring_output.count_up_q == out_count + 2'd1
+              && u_cpl.u_out.gen_ring_output.count_down_q == out_count - 2'd1
               && u_cpl.u_out.out_valid_q == (out_count != '0)
-              && u_cpl.u_out.gen_ring.rd_ptr_q == '0 && u_cpl.u_out.gen_ring.wr_ptr_q == '0);
+              && u_cpl.u_out.gen_ring_output.wr_ptr_q
+                 == (u_cpl.u_out.gen_ring_output.rd_ptr_q ^ out_count[0]));
+      pop_copies :
+      assert (u_cpl.pop_list_q == u_cpl.pop_q && u_cpl.sel_base_hot_q == u_cpl.sel_hot_q);
       stage_room :
       assert (32'(out_count) + 32'(u_cpl.c_valid_q) + 32'(u_cpl.pop_q) <= 2
               && 32'(flight_count) + 32'(u_cpl.pop_q) <= FlightDepth);
@@ -445,7 +450,10 @@ module mo_fv_cpl_once
   for (genvar q = 0; q < NumQueues; q++) begin : gen_list_check
     always_comb begin
       if (rst_ni) begin
-        list_count : assert (32'(u_cpl.u_list.count_q[q]) <= ListLength);
+        list_count :
+        assert (32'(u_cpl.u_list.count_q[q]) <= ListLength
+                && u_cpl.u_list.count_up_q[q] == u_cpl.u_list.count_q[q] + 1'b1
+                && u_cpl.u_list.count_down_q[q] == u_cpl.u_list.count_q[q] - 1'b1);
         if (u_cpl.u_list.advance_q[q]) begin
           list_advance :
           assert (!u_cpl.pop_q && $countones(u_cpl.u_list.advance_q) == 1 && u_cpl.u_list.count_q[q] != '0

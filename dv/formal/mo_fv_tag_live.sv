@@ -26,7 +26,6 @@ module mo_fv_tag_live
 );
 
   localparam int unsigned TagIdxWidth = $clog2(NumTags);
-  localparam int unsigned FreeRing = NumTags - 1;
 
   typedef logic [TagIdxWidth-1:0] tag_idx_t;
 
@@ -124,13 +123,9 @@ module mo_fv_tag_live
 
   always_comb begin
     int unsigned slot;
-    free_tag[0] = u_tag.u_free_fifo.out_data_q;
-    for (int unsigned k = 1; k < NumTags; k++) begin
-      slot = 32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q) + k - 1;
-      if (slot >= FreeRing) begin
-        slot = slot - FreeRing;
-      end
-      free_tag[k] = u_tag.u_free_fifo.gen_ring.ring_q[slot[1:0]];
+    for (int unsigned k = 0; k < NumTags; k++) begin
+      slot = (32'(u_tag.u_free_fifo.gen_ring_output.rd_ptr_q) + k) % NumTags;
+      free_tag[k] = u_tag.u_free_fifo.gen_ring_output.ring_q[slot[1:0]];
     end
   end
 
@@ -169,14 +164,11 @@ module mo_fv_tag_live
       fresh_range : assert (32'(u_tag.fresh_q) <= NumTags);
       free_fifo :
       assert (32'(free_count) <= NumTags
-              && free_count == 3'(u_tag.u_free_fifo.gen_ring.ring_count_q)
-                               + 3'(u_tag.u_free_fifo.out_valid_q)
+              && u_tag.u_free_fifo.gen_ring_output.count_up_q == free_count + 3'd1
+              && u_tag.u_free_fifo.gen_ring_output.count_down_q == free_count - 3'd1
               && u_tag.u_free_fifo.out_valid_q == (free_count != '0)
-              && 32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q) < FreeRing
-              && 32'(u_tag.u_free_fifo.gen_ring.wr_ptr_q) < FreeRing
-              && 32'(u_tag.u_free_fifo.gen_ring.wr_ptr_q)
-                 == (32'(u_tag.u_free_fifo.gen_ring.rd_ptr_q)
-                     + 32'(u_tag.u_free_fifo.gen_ring.ring_count_q)) % FreeRing);
+              && 32'(u_tag.u_free_fifo.gen_ring_output.wr_ptr_q)
+                 == (32'(u_tag.u_free_fifo.gen_ring_output.rd_ptr_q) + 32'(free_count)) % NumTags);
       slice_order : assert (!u_tag.u_alloc_slice.skid_valid_q || u_tag.u_alloc_slice.main_valid_q);
       if (u_tag.u_alloc_slice.main_valid_q) begin
         slice_main_range : assert (32'(u_tag.u_alloc_slice.main_data_q.tag) < NumTags);

@@ -140,7 +140,7 @@ module mo_fifo #(
         end
       end
 
-  `ifndef SYNTHESIS
+`ifndef SYNTHESIS
       ring_count_range_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) ring_count_q <= CountWidth'(RingDepth));
       ring_consistent_a :
@@ -148,7 +148,7 @@ module mo_fifo #(
                        count_q == ring_count_q + CountWidth'(out_valid_q));
       ring_push_free_a :
       assert property (@(posedge clk_i) disable iff (!rst_ni) ring_push |-> !ring_full);
-  `endif
+`endif
     end
   end else begin : gen_ring_output
     // Only the pointers, the count and the valid flag see out_ready_i, and the
@@ -157,12 +157,12 @@ module mo_fifo #(
     // one shared adder and leave the whole carry chain behind it.
     localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
 
-    data_t                ring_q      [Depth];
-    logic  [PtrWidth-1:0] wr_ptr_q;
-    logic  [PtrWidth-1:0] rd_ptr_q;
-    count_t               count_up_q;  // count_q + 1
-    count_t               count_down_q;  // count_q - 1
-    logic                 one_left;
+    data_t                 ring_q                       [Depth];
+    logic   [PtrWidth-1:0] wr_ptr_q;
+    logic   [PtrWidth-1:0] rd_ptr_q;
+    count_t                count_up_q;  // count_q + 1
+    count_t                count_down_q;  // count_q - 1
+    logic                  one_left;
 
     assign one_left = (count_q == count_t'(1));
 

@@ -219,8 +219,10 @@ module mo_cpl
   logic       [NumQueues-1:0] nonempty_next;
   logic                       lists_empty;
   logic                       pop_q;
+  logic                       pop_list_q;  // copy of pop_q for the pending lists
   queue_idx_t                 sel_q;
   logic       [NumQueues-1:0] sel_hot_q;  // sel_q as one-hot
+  logic       [NumQueues-1:0] sel_base_hot_q;  // copy of sel_hot_q for the base select
   logic       [NumQueues-1:0] sel_list_hot_q;  // sel_hot_q unless the pop takes the TM entry
   logic       [NumQueues-1:0] pop_hot;  // a queue's tail moves, for either kind of entry
   logic       [NumQueues-1:0] pop_list_hot;
@@ -394,7 +396,7 @@ module mo_cpl
   assign issue    = arb_valid && !pop_q && flight_ready && out_room;
   assign pop_hot = {NumQueues{pop_q}} & sel_hot_q & eligible_q;
   assign pop_any = |pop_hot;
-  assign pop_list_hot = {NumQueues{pop_q}} & sel_list_hot_q & eligible_q;
+  assign pop_list_hot = {NumQueues{pop_list_q}} & sel_list_hot_q & eligible_q;
   assign pop_fire = pop_any && !tm_pick_q;
   assign tm_pop = pop_any && tm_pick_q;
 
@@ -402,15 +404,19 @@ module mo_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_q          <= 1'b0;
+      pop_list_q     <= 1'b0;
       sel_q          <= '0;
       sel_hot_q      <= '0;
+      sel_base_hot_q <= '0;
       sel_list_hot_q <= '0;
       tm_pick_q      <= 1'b0;
     end else begin
-      pop_q <= issue;
+      pop_q      <= issue;
+      pop_list_q <= issue;
       if (issue) begin
         sel_q          <= arb_idx;
         sel_hot_q      <= arb_grant;
+        sel_base_hot_q <= arb_grant;
         sel_list_hot_q <= arb_grant & ~tm_waiting;
         tm_pick_q      <= |(tm_waiting & arb_grant);
       end
@@ -418,12 +424,14 @@ module mo_cpl
   end
 
   // ENTRY BUILD
+  // The pop cycle only selects the queue's base and tail, and the entry address
+  // is added in the next cycle on its way into the output FIFO.
   logic                                  c_phase_q;
   logic                                  c_tm_q;
   tm_cpl_t                               c_tm_entry_q;
-  logic        [          AddrSplit-1:0] c_addr_low_q;
-  logic                                  c_carry_q;
+  logic        [          AddrSplit-1:0] c_base_low_q;
   logic        [AddrWidth-AddrSplit-1:0] c_base_high_q;
+  qptr_t                                 c_tail_q;
   logic        [AddrWidth-AddrSplit-1:0] base_next;
   logic        [            AddrSplit:0] addr_low;
   addr_t                                 sel_base;
@@ -432,20 +440,18 @@ module mo_cpl
   cpl_entry_t                            entry;
   cpl_wr_req_t                           out_req;
 
-  // One-hot selects, to keep the address add short
+  // One-hot selects
   always_comb begin
     sel_base  = '0;
     sel_tail  = '0;
     sel_phase = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       sel_base  = sel_base | ({cq_cfg_i[q].base[AddrWidth-1:AddrSplit], base_low_q[q]}
-                              & {AddrWidth{sel_hot_q[q]}});
+                              & {AddrWidth{sel_base_hot_q[q]}});
       sel_tail = sel_tail | (wr_tail_q[q] & {QueuePtrWidth{sel_hot_q[q]}});
       sel_phase = sel_phase | (phase_q[q] && sel_hot_q[q]);
     end
   end
-
-  assign addr_low = {1'b0, sel_base[AddrSplit-1:0]} + {1'b0, sel_tail, $clog2(CplEntryBytes)'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -455,18 +461,18 @@ module mo_cpl
     end
   end
 
-  // The upper address half takes the carry of the lower add one cycle later. The
-  // entry is only used after a pop, so the capture needs no more than the pop cycle.
+  // The entry is only used in the cycle after a pop, so these registers load in
+  // every cycle and pop_q drives no enables.
   always_ff @(posedge clk_i) begin
-    if (pop_q) begin
-      c_tm_q        <= tm_pick_q;
-      c_tm_entry_q  <= tm_q;
-      c_phase_q     <= sel_phase;
-      c_addr_low_q  <= addr_low[AddrSplit-1:0];
-      c_carry_q     <= addr_low[AddrSplit];
-      c_base_high_q <= sel_base[AddrWidth-1:AddrSplit];
-    end
+    c_tm_q        <= tm_pick_q;
+    c_tm_entry_q  <= tm_q;
+    c_phase_q     <= sel_phase;
+    c_base_low_q  <= sel_base[AddrSplit-1:0];
+    c_base_high_q <= sel_base[AddrWidth-1:AddrSplit];
+    c_tail_q      <= sel_tail;
   end
+
+  assign addr_low = {1'b0, c_base_low_q} + {1'b0, c_tail_q, $clog2(CplEntryBytes)'(0)};
 
   // A task management entry keeps the slot in the head field, the function in the
   // status byte and the outcome's response in the response byte.
@@ -507,7 +513,8 @@ module mo_cpl
   end
 
   // The upper half is incremented in two parts, the top one selected by the carry
-  // of the other, so no carry runs through all of it.
+  // of the other, so no carry runs through all of it. The carry of the low add
+  // only picks one of them.
   localparam int unsigned HighWidth = AddrWidth - AddrSplit;
   localparam int unsigned HighSplit = HighWidth / 2;
 
@@ -522,15 +529,16 @@ module mo_cpl
     high_low_full ? high_top_next : c_base_high_q[HighWidth-1:HighSplit], high_low_next
   };
 
-  assign out_req.addr = {c_carry_q ? base_next : c_base_high_q, c_addr_low_q};
+  assign out_req.addr = {addr_low[AddrSplit] ? base_next : c_base_high_q, addr_low[AddrSplit-1:0]};
   assign out_req.data = entry;
 
   // WRITE REQUESTS
   logic out_ready;
 
   mo_fifo #(
-      .data_t(cpl_wr_req_t),
-      .Depth (OutDepth)
+      .data_t    (cpl_wr_req_t),
+      .Depth     (OutDepth),
+      .RingOutput(1'b1)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -664,6 +672,8 @@ module mo_cpl
   assert property (tm_valid_q |-> 32'(tm_cq_q) < NumQueues);
   sel_onehot_a :
   assert property (pop_q |-> $onehot(sel_hot_q) && sel_hot_q[sel_q]);
+  sel_copies_a :
+  assert property (sel_base_hot_q == sel_hot_q && pop_list_q == pop_q);
   list_sel_a :
   assert property (pop_q |-> sel_list_hot_q == (tm_pick_q ? '0 : sel_hot_q));
   base_next_a :

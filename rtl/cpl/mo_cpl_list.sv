@@ -27,6 +27,8 @@ module mo_cpl_list #(
   tag_idx_t head_q[NumQueues];
   tag_idx_t tail_q[NumQueues];
   count_t count_q[NumQueues];
+  count_t count_up_q[NumQueues];  // count_q + 1
+  count_t count_down_q[NumQueues];  // count_q - 1
   tag_idx_t next_q[NumTags];
   tag_idx_t popped_tag_q;
   logic [NumQueues-1:0] advance_q;  // the head moves to the popped tag's successor
@@ -58,10 +60,9 @@ module mo_cpl_list #(
 
   // HEAD, TAIL AND COUNT
   for (genvar q = 0; q < NumQueues; q++) begin : gen_queue
-    logic   link_here;
-    logic   pop_here;
-    logic   restart;
-    count_t count_next;
+    logic link_here;
+    logic pop_here;
+    logic restart;
 
     assign link_here = link_valid_i && (link_queue_i == queue_idx_t'(q));
     assign pop_here = pop_valid_i[q];
@@ -71,15 +72,16 @@ module mo_cpl_list #(
 
     // The next occupancy is decided without the count's adder, because it feeds
     // the completion queue choice.
-    assign count_next = count_q[q] + count_t'(link_here) - count_t'(pop_here);
     assign nonempty_next_o[q] = link_here || (nonempty_o[q] && !(pop_here && (count_q[q] == count_t'(1))));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_q[q]    <= '0;
-        tail_q[q]    <= '0;
-        count_q[q]   <= '0;
-        advance_q[q] <= 1'b0;
+        head_q[q]       <= '0;
+        tail_q[q]       <= '0;
+        count_q[q]      <= '0;
+        count_up_q[q]   <= count_t'(1);
+        count_down_q[q] <= '1;
+        advance_q[q]    <= 1'b0;
       end else begin
         advance_q[q] <= pop_here && !restart && (count_q[q] != count_t'(1));
         if (restart) begin
@@ -90,7 +92,18 @@ module mo_cpl_list #(
         if (link_here) begin
           tail_q[q] <= link_tag_i;
         end
-        count_q[q] <= count_next;
+
+        // A pop only picks a neighbour of the count, which are kept in registers
+        // to keep the pop off the adders.
+        if (link_here && !pop_here) begin
+          count_q[q]      <= count_up_q[q];
+          count_up_q[q]   <= count_up_q[q] + 1'b1;
+          count_down_q[q] <= count_q[q];
+        end else if (pop_here && !link_here) begin
+          count_q[q]      <= count_down_q[q];
+          count_up_q[q]   <= count_q[q];
+          count_down_q[q] <= count_down_q[q] - 1'b1;
+        end
       end
     end
 
@@ -119,6 +132,8 @@ module mo_cpl_list #(
   for (genvar q = 0; q < NumQueues; q++) begin : gen_checks
     count_range_a :
     assert property (32'(count_q[q]) <= NumTags);
+    count_neighbours_a :
+    assert property (count_up_q[q] == count_q[q] + 1'b1 && count_down_q[q] == count_q[q] - 1'b1);
     nonempty_next_a :
     assert property (nonempty_next_o[q] |=> nonempty_o[q]);
     empty_next_a :

@@ -75,9 +75,12 @@ module mo_tag
   // it, so no init sequence and no reset values on the list are needed.
   assign fresh_left = (fresh_q != AllTags);
 
+  // The list is read in place, so the allocation handshake that follows a context
+  // read request steers only its pointers and counts.
   mo_fifo #(
-      .data_t(tag_t),
-      .Depth (NumTags)
+      .data_t    (tag_t),
+      .Depth     (NumTags),
+      .RingOutput(1'b1)
   ) u_free_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
