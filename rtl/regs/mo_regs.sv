@@ -149,6 +149,93 @@ module mo_regs
     return sel;
   endfunction
 
+  // READ VIEWS
+  // Every readable word gets one bit, decoded as its address is taken, so the
+  // read data is a flat AND-OR of the words.
+  localparam int unsigned NumViews = 33;
+
+  typedef logic [NumViews-1:0] view_hot_t;
+  typedef logic [NumTmSlots-1:0] slot_hot_t;
+
+  localparam area_e ViewArea[NumViews] = '{
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaGlobal,
+      AreaSlot,
+      AreaSlot,
+      AreaSlot,
+      AreaSq,
+      AreaSq,
+      AreaSq,
+      AreaSq,
+      AreaSq,
+      AreaSq,
+      AreaCq,
+      AreaCq,
+      AreaCq,
+      AreaCq,
+      AreaCq,
+      AreaCq
+  };
+  localparam logic [4:0] ViewWord[NumViews] = '{
+      WordId,
+      WordVersion,
+      WordCaps,
+      WordCtrl,
+      WordStatus,
+      WordTagLimit,
+      WordDoutSeg,
+      WordGrantLimit,
+      WordTmCq,
+      WordIntCause,
+      WordIntMask,
+      WordErrCount,
+      WordErrLog,
+      WordErrLost,
+      WordLateCount,
+      WordTick,
+      WordCmdTimeout,
+      WordTmTimeout,
+      WordTmReq,
+      WordTmCmdId,
+      WordTmStatus,
+      WordBaseLo,
+      WordBaseHi,
+      WordSize,
+      WordQueueCtrl,
+      WordDoorbell,
+      WordPointer,
+      WordBaseLo,
+      WordBaseHi,
+      WordSize,
+      WordQueueCtrl,
+      WordDoorbell,
+      WordPointer
+  };
+
+  function automatic view_hot_t view_decode(reg_sel_t sel);
+    view_hot_t hot;
+    for (int unsigned v = 0; v < NumViews; v++) begin
+      hot[v] = (sel.area == ViewArea[v]) && (sel.word == ViewWord[v]);
+    end
+    return hot;
+  endfunction
+
   function automatic logic [AxilDataWidth-1:0] strobe_mask(strb_t strb);
     logic [AxilDataWidth-1:0] mask;
     for (int unsigned b = 0; b < AxilDataWidth / 8; b++) begin
@@ -244,101 +331,96 @@ module mo_regs
     end
   end
 
-  function automatic word_t view(area_e area, slot_t slot, logic [4:0] word, sq_view_t sqv,
-                                 cq_view_t cqv);
+  function automatic word_t view(view_hot_t hot, slot_hot_t slot_hot, sq_view_t sqv, cq_view_t cqv);
+    word_t           values [NumViews];
     word_t           value;
     sq_cfg_t         sq;
     cq_cfg_t         cq;
     tm_slot_req_t    req;
     tm_slot_status_t status;
-    value = '0;
     sq = sqv.cfg;
     cq = cqv.cfg;
-    status = tm_status_i[slot];
-    req = (slot == slot_t'(EscSlot)) ? status.req : slot_req_q[slot];
-    case (area)
-      AreaGlobal: begin
-        case (word)
-          WordId: value = IdValue;
-          WordVersion: value = VersionValue;
-          WordCaps: value = CapsValue;
-          WordCtrl: value = word_t'(glb_q.enable);
-          WordStatus: value = {30'b0, fatal_i, idle_q};
-          WordTagLimit: value = word_t'(glb_q.tag_limit);
-          WordDoutSeg: value = word_t'(glb_q.max_dout_seg);
-          WordGrantLimit: value = word_t'(glb_q.grant_limit);
-          WordTmCq: value = word_t'(glb_q.tm_cq);
-          WordIntCause: value = word_t'(cause_q);
-          WordIntMask: value = word_t'(mask_q);
-          WordErrCount: value = err_count;
-          WordErrLog: value = log_word;
-          WordErrLost: value = err_lost;
-          WordLateCount: value = late_count;
-          WordTick: value = word_t'(glb_q.tick_cycles);
-          WordCmdTimeout: value = word_t'(glb_q.cmd_timeout);
-          WordTmTimeout: value = word_t'(glb_q.tm_timeout);
-          default: value = '0;
-        endcase
+    status = '0;
+    req = '0;
+    for (int unsigned t = 0; t < NumTmSlots; t++) begin
+      if (slot_hot[t]) begin
+        status |= tm_status_i[t];
+        req |= (t == EscSlot) ? tm_status_i[t].req : slot_req_q[t];
       end
-      AreaSlot: begin
-        case (word)
-          WordTmReq: value = {11'b0, req.sq_id, req.lun, req.func};
-          WordTmCmdId: value = word_t'(req.cmd_id);
-          WordTmStatus: value = {16'b0, status.service_resp, 4'b0, status.outcome, status.busy};
-          default: value = '0;
-        endcase
-      end
-      AreaSq: begin
-        case (word)
-          WordBaseLo: value = {sq.base[31:6], 6'b0};
-          WordBaseHi: value = sq.base[63:32];
-          WordSize: value = word_t'(sq.size);
-          WordQueueCtrl: value = {8'b0, sq.weight, 3'b0, sq.cq_id, 7'b0, sq.enable};
-          WordDoorbell: value = word_t'(sqv.tail);
-          WordPointer: value = {15'b0, sqv.halted, 4'b0, sqv.head};
-          default: value = '0;
-        endcase
-      end
-      AreaCq: begin
-        case (word)
-          WordBaseLo: value = {cq.base[31:4], 4'b0};
-          WordBaseHi: value = cq.base[63:32];
-          WordSize: value = word_t'(cq.size);
-          WordQueueCtrl:
-          value = {cq.coalesce_time, cq.coalesce_count, 6'b0, cq.irq_enable, cq.enable};
-          WordDoorbell: value = word_t'(cqv.head);
-          WordPointer: value = {15'b0, cqv.phase, 4'b0, cqv.tail};
-          default: value = '0;
-        endcase
-      end
-      AreaNone: value = '0;
-      default:  value = '0;
-    endcase
+    end
+
+    // Global words, in the order of ViewWord
+    values[0] = IdValue;
+    values[1] = VersionValue;
+    values[2] = CapsValue;
+    values[3] = word_t'(glb_q.enable);
+    values[4] = {30'b0, fatal_i, idle_q};
+    values[5] = word_t'(glb_q.tag_limit);
+    values[6] = word_t'(glb_q.max_dout_seg);
+    values[7] = word_t'(glb_q.grant_limit);
+    values[8] = word_t'(glb_q.tm_cq);
+    values[9] = word_t'(cause_q);
+    values[10] = word_t'(mask_q);
+    values[11] = err_count;
+    values[12] = log_word;
+    values[13] = err_lost;
+    values[14] = late_count;
+    values[15] = word_t'(glb_q.tick_cycles);
+    values[16] = word_t'(glb_q.cmd_timeout);
+    values[17] = word_t'(glb_q.tm_timeout);
+
+    // Task management slot
+    values[18] = {11'b0, req.sq_id, req.lun, req.func};
+    values[19] = word_t'(req.cmd_id);
+    values[20] = {16'b0, status.service_resp, 4'b0, status.outcome, status.busy};
+
+    // Submission queue
+    values[21] = {sq.base[31:6], 6'b0};
+    values[22] = sq.base[63:32];
+    values[23] = word_t'(sq.size);
+    values[24] = {8'b0, sq.weight, 3'b0, sq.cq_id, 7'b0, sq.enable};
+    values[25] = word_t'(sqv.tail);
+    values[26] = {15'b0, sqv.halted, 4'b0, sqv.head};
+
+    // Completion queue
+    values[27] = {cq.base[31:4], 4'b0};
+    values[28] = cq.base[63:32];
+    values[29] = word_t'(cq.size);
+    values[30] = {cq.coalesce_time, cq.coalesce_count, 6'b0, cq.irq_enable, cq.enable};
+    values[31] = word_t'(cqv.head);
+    values[32] = {15'b0, cqv.phase, 4'b0, cqv.tail};
+
+    value = '0;
+    for (int unsigned v = 0; v < NumViews; v++) begin
+      value |= values[v] & {AxilDataWidth{hot[v]}};
+    end
     return value;
   endfunction
 
   // READ CHANNEL
-  logic                     ar_ready_q;
-  logic                     ar_held_q;
-  reg_sel_t                 rd_sel_q;
+  logic                      ar_ready_q;
+  logic                      ar_held_q;
+  reg_sel_t                  rd_sel_q;
+  view_hot_t                 rd_view_hot_q;
+  slot_hot_t                 rd_slot_hot_q;
   // The queue of an access is decoded to one-hot as the address is taken.
   // Each queue's base and its other fields are picked by separate copies, so
   // that no select bit loads more than about 64 gates.
-  logic     [NumQueues-1:0] rd_sq_base_hot_q;
-  logic     [NumQueues-1:0] rd_sq_hot_q;
-  logic     [NumQueues-1:0] rd_cq_base_hot_q;
-  logic     [NumQueues-1:0] rd_cq_hot_q;
-  logic     [NumQueues-1:0] ar_hot;
-  sq_view_t                 rd_sq_pick;
-  cq_view_t                 rd_cq_pick;
-  logic                     rd_log_q;  // rd_sel_q names ERR_LOG
-  reg_sel_t                 ar_sel;
-  logic                     r_valid_q;
-  word_t                    r_data_q;
-  logic                     ar_fire;
-  logic                     r_fire;
-  logic                     rd_fetch;
-  logic                     ar_held_d;
+  logic      [NumQueues-1:0] rd_sq_base_hot_q;
+  logic      [NumQueues-1:0] rd_sq_hot_q;
+  logic      [NumQueues-1:0] rd_cq_base_hot_q;
+  logic      [NumQueues-1:0] rd_cq_hot_q;
+  logic      [NumQueues-1:0] ar_hot;
+  sq_view_t                  rd_sq_pick;
+  cq_view_t                  rd_cq_pick;
+  logic                      rd_log_q;  // rd_sel_q names ERR_LOG
+  reg_sel_t                  ar_sel;
+  logic                      r_valid_q;
+  word_t                     r_data_q;
+  logic                      ar_fire;
+  logic                      r_fire;
+  logic                      rd_fetch;
+  logic                      ar_held_d;
 
   assign ar_fire   = axil_req_i.ar_valid && ar_ready_q;
   assign r_fire    = r_valid_q && axil_req_i.r_ready;
@@ -371,6 +453,8 @@ module mo_regs
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
       rd_sel_q <= ar_sel;
+      rd_view_hot_q <= view_decode(ar_sel);
+      rd_slot_hot_q <= NumTmSlots'(1) << ar_sel.slot;
       rd_sq_base_hot_q <= ar_hot;
       rd_sq_hot_q <= ar_hot;
       rd_cq_base_hot_q <= ar_hot;
@@ -378,7 +462,7 @@ module mo_regs
       rd_log_q <= (ar_sel.area == AreaGlobal) && (ar_sel.word == WordErrLog);
     end
     if (!r_valid_q) begin
-      r_data_q <= view(rd_sel_q.area, rd_sel_q.slot, rd_sel_q.word, rd_sq_pick, rd_cq_pick);
+      r_data_q <= view(rd_view_hot_q, rd_slot_hot_q, rd_sq_pick, rd_cq_pick);
     end
   end
 
@@ -430,34 +514,36 @@ module mo_regs
   assign rd_cq_pick = pick_cq(cq_view, rd_cq_base_hot_q, rd_cq_hot_q);
 
   // WRITE CHANNEL
-  logic                     aw_ready_q;
-  logic                     w_ready_q;
-  logic                     aw_held_q;
-  logic                     w_held_q;
-  logic                     wr_busy_q;
-  logic                     commit_q;
-  logic                     b_valid_q;
-  reg_sel_t                 wr_addr_sel_q;  // the held write address, decoded
-  word_t                    wr_data_q;
-  strb_t                    wr_strb_q;
-  reg_sel_t                 wr_sel_q;
-  word_t                    wr_value_q;
-  logic                     aw_fire;
-  logic                     w_fire;
-  logic                     b_fire;
-  logic                     wr_start;
-  logic                     aw_held_d;
-  logic                     w_held_d;
-  reg_sel_t                 wr_sel;
-  word_t                    wr_mask;
-  logic     [NumQueues-1:0] aw_hot;
-  logic     [NumQueues-1:0] wr_sq_base_hot_q;
-  logic     [NumQueues-1:0] wr_sq_hot_q;
-  logic     [NumQueues-1:0] wr_cq_base_hot_q;
-  logic     [NumQueues-1:0] wr_cq_hot_q;
-  sq_view_t                 wr_sq_pick;
-  cq_view_t                 wr_cq_pick;
-  reg_sel_t                 aw_sel;
+  logic                      aw_ready_q;
+  logic                      w_ready_q;
+  logic                      aw_held_q;
+  logic                      w_held_q;
+  logic                      wr_busy_q;
+  logic                      commit_q;
+  logic                      b_valid_q;
+  reg_sel_t                  wr_addr_sel_q;  // the held write address, decoded
+  view_hot_t                 wr_view_hot_q;
+  slot_hot_t                 wr_slot_hot_q;
+  word_t                     wr_data_q;
+  strb_t                     wr_strb_q;
+  reg_sel_t                  wr_sel_q;
+  word_t                     wr_value_q;
+  logic                      aw_fire;
+  logic                      w_fire;
+  logic                      b_fire;
+  logic                      wr_start;
+  logic                      aw_held_d;
+  logic                      w_held_d;
+  reg_sel_t                  wr_sel;
+  word_t                     wr_mask;
+  logic      [NumQueues-1:0] aw_hot;
+  logic      [NumQueues-1:0] wr_sq_base_hot_q;
+  logic      [NumQueues-1:0] wr_sq_hot_q;
+  logic      [NumQueues-1:0] wr_cq_base_hot_q;
+  logic      [NumQueues-1:0] wr_cq_hot_q;
+  sq_view_t                  wr_sq_pick;
+  cq_view_t                  wr_cq_pick;
+  reg_sel_t                  aw_sel;
 
   assign aw_fire = axil_req_i.aw_valid && aw_ready_q;
   assign w_fire = axil_req_i.w_valid && w_ready_q;
@@ -504,6 +590,8 @@ module mo_regs
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
       wr_addr_sel_q <= aw_sel;
+      wr_view_hot_q <= view_decode(aw_sel);
+      wr_slot_hot_q <= NumTmSlots'(1) << aw_sel.slot;
       wr_sq_base_hot_q <= aw_hot;
       wr_sq_hot_q <= aw_hot;
       wr_cq_base_hot_q <= aw_hot;
@@ -516,7 +604,7 @@ module mo_regs
     if (wr_start) begin
       wr_sel_q <= wr_sel;
       wr_value_q <= (view(
-          wr_sel.area, wr_sel.slot, wr_sel.word, wr_sq_pick, wr_cq_pick
+          wr_view_hot_q, wr_slot_hot_q, wr_sq_pick, wr_cq_pick
       ) & ~wr_mask) | (wr_data_q & wr_mask);
     end
   end
@@ -887,6 +975,14 @@ module mo_regs
   assert property (aw_held_q |-> wr_sq_hot_q == NumQueues'(1) << wr_addr_sel_q.index
                    && wr_sq_base_hot_q == wr_sq_hot_q && wr_cq_hot_q == wr_sq_hot_q
                    && wr_cq_base_hot_q == wr_sq_hot_q);
+  write_view_hot_a :
+  assert property (aw_held_q |-> wr_view_hot_q == view_decode(
+      wr_addr_sel_q
+  ) && wr_slot_hot_q == NumTmSlots'(1) << wr_addr_sel_q.slot);
+  read_view_hot_a :
+  assert property (ar_held_q |-> rd_view_hot_q == view_decode(
+      rd_sel_q
+  ) && rd_slot_hot_q == NumTmSlots'(1) << rd_sel_q.slot);
   queue_hot_a :
   assert property (ar_held_q |-> rd_sq_hot_q == NumQueues'(1) << rd_sel_q.index
                    && rd_sq_base_hot_q == rd_sq_hot_q && rd_cq_hot_q == rd_sq_hot_q
