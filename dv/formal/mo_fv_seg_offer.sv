@@ -175,7 +175,7 @@ module mo_fv_seg_offer
   assign rd_ptr     = u_buf.u_segs.gen_output_stage.gen_ring.rd_ptr_q;
   assign wr_ptr     = u_buf.u_segs.gen_output_stage.gen_ring.wr_ptr_q;
   assign ring_count = u_buf.u_segs.gen_output_stage.gen_ring.ring_count_q;
-  assign head       = u_buf.u_segs.out_data_q;
+  assign head       = u_buf.u_segs.gen_output_stage.out_data_q;
   assign head_valid = u_buf.u_segs.out_valid_q;
   assign head_copy  = 2'(head_valid && seg_covers(head) && u_buf.rd_state_q != 2'd1);
   assign offer_copy = 2'(u_buf.dout_seg_valid_q && out_covers(u_buf.dout_seg_q));
