@@ -348,7 +348,8 @@ module mo_cpl
   // stops a queue one cycle after its register changes. The low base bits that
   // enter the entry address add are registered too. A base only changes while
   // its queue is disabled, so the copy is settled before the enable arrives.
-  logic [AddrSplit-1:0] base_low_q[NumQueues];
+  logic [AddrSplit-1:0] base_low_q [NumQueues];
+  logic [  AddrSplit:0] entry_low_q[NumQueues];  // low entry address at the write tail, with carry
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,6 +364,14 @@ module mo_cpl
   always_ff @(posedge clk_i) begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
       base_low_q[q] <= cq_cfg_i[q].base[AddrSplit-1:0];
+    end
+  end
+
+  // Each queue adds its own entry address low half a cycle behind its tail. Pops
+  // are at least two cycles apart, so the sum has caught up by the next pop.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      entry_low_q[q] <= {1'b0, base_low_q[q]} + {1'b0, wr_tail_q[q], $clog2(CplEntryBytes)'(0)};
     end
   end
 
@@ -424,31 +433,28 @@ module mo_cpl
   end
 
   // ENTRY BUILD
-  // The pop cycle only selects the queue's base and tail, and the entry address
-  // is added in the next cycle on its way into the output FIFO.
   logic                                  c_phase_q;
   logic                                  c_tm_q;
   tm_cpl_t                               c_tm_entry_q;
-  logic        [          AddrSplit-1:0] c_base_low_q;
+  logic        [          AddrSplit-1:0] c_addr_low_q;
+  logic                                  c_carry_q;
   logic        [AddrWidth-AddrSplit-1:0] c_base_high_q;
-  qptr_t                                 c_tail_q;
   logic        [AddrWidth-AddrSplit-1:0] base_next;
-  logic        [            AddrSplit:0] addr_low;
-  addr_t                                 sel_base;
-  qptr_t                                 sel_tail;
+  logic        [AddrWidth-AddrSplit-1:0] sel_base_high;
+  logic        [            AddrSplit:0] sel_entry_low;
   logic                                  sel_phase;
   cpl_entry_t                            entry;
   cpl_wr_req_t                           out_req;
 
   // One-hot selects
   always_comb begin
-    sel_base  = '0;
-    sel_tail  = '0;
-    sel_phase = 1'b0;
+    sel_base_high = '0;
+    sel_entry_low = '0;
+    sel_phase     = 1'b0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      sel_base  = sel_base | ({cq_cfg_i[q].base[AddrWidth-1:AddrSplit], base_low_q[q]}
-                              & {AddrWidth{sel_base_hot_q[q]}});
-      sel_tail = sel_tail | (wr_tail_q[q] & {QueuePtrWidth{sel_hot_q[q]}});
+      sel_base_high = sel_base_high | (cq_cfg_i[q].base[AddrWidth-1:AddrSplit]
+                                       & {(AddrWidth - AddrSplit){sel_base_hot_q[q]}});
+      sel_entry_low = sel_entry_low | (entry_low_q[q] & {(AddrSplit + 1) {sel_hot_q[q]}});
       sel_phase = sel_phase | (phase_q[q] && sel_hot_q[q]);
     end
   end
@@ -461,18 +467,17 @@ module mo_cpl
     end
   end
 
-  // The entry is only used in the cycle after a pop, so these registers load in
-  // every cycle and pop_q drives no enables.
+  // The upper address half takes the carry of the lower add one cycle later. The
+  // entry is only used in the cycle after a pop, so these registers load in every
+  // cycle and pop_q drives no enables.
   always_ff @(posedge clk_i) begin
     c_tm_q        <= tm_pick_q;
     c_tm_entry_q  <= tm_q;
     c_phase_q     <= sel_phase;
-    c_base_low_q  <= sel_base[AddrSplit-1:0];
-    c_base_high_q <= sel_base[AddrWidth-1:AddrSplit];
-    c_tail_q      <= sel_tail;
+    c_addr_low_q  <= sel_entry_low[AddrSplit-1:0];
+    c_carry_q     <= sel_entry_low[AddrSplit];
+    c_base_high_q <= sel_base_high;
   end
-
-  assign addr_low = {1'b0, c_base_low_q} + {1'b0, c_tail_q, $clog2(CplEntryBytes)'(0)};
 
   // A task management entry keeps the slot in the head field, the function in the
   // status byte and the outcome's response in the response byte.
@@ -513,8 +518,7 @@ module mo_cpl
   end
 
   // The upper half is incremented in two parts, the top one selected by the carry
-  // of the other, so no carry runs through all of it. The carry of the low add
-  // only picks one of them.
+  // of the other, so no carry runs through all of it.
   localparam int unsigned HighWidth = AddrWidth - AddrSplit;
   localparam int unsigned HighSplit = HighWidth / 2;
 
@@ -529,7 +533,7 @@ module mo_cpl
     high_low_full ? high_top_next : c_base_high_q[HighWidth-1:HighSplit], high_low_next
   };
 
-  assign out_req.addr = {addr_low[AddrSplit] ? base_next : c_base_high_q, addr_low[AddrSplit-1:0]};
+  assign out_req.addr = {c_carry_q ? base_next : c_base_high_q, c_addr_low_q};
   assign out_req.data = entry;
 
   // WRITE REQUESTS
@@ -672,6 +676,11 @@ module mo_cpl
   assert property (tm_valid_q |-> 32'(tm_cq_q) < NumQueues);
   sel_onehot_a :
   assert property (pop_q |-> $onehot(sel_hot_q) && sel_hot_q[sel_q]);
+  entry_low_a :
+  assert property (pop_any |-> sel_entry_low == {1'b0, base_low_q[sel_q]}
+                   + {1'b0, wr_tail_q[sel_q], $clog2(
+      CplEntryBytes
+  )'(0)});
   sel_copies_a :
   assert property (sel_base_hot_q == sel_hot_q && pop_list_q == pop_q);
   list_sel_a :
