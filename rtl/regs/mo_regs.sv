@@ -228,10 +228,10 @@ module mo_regs
       WordPointer
   };
 
-  function automatic view_hot_t view_decode(reg_sel_t sel);
+  function automatic view_hot_t view_decode(area_e area, logic [4:0] word);
     view_hot_t hot;
     for (int unsigned v = 0; v < NumViews; v++) begin
-      hot[v] = (sel.area == ViewArea[v]) && (sel.word == ViewWord[v]);
+      hot[v] = (area == ViewArea[v]) && (word == ViewWord[v]);
     end
     return hot;
   endfunction
@@ -453,7 +453,7 @@ module mo_regs
   always_ff @(posedge clk_i) begin
     if (ar_fire) begin
       rd_sel_q <= ar_sel;
-      rd_view_hot_q <= view_decode(ar_sel);
+      rd_view_hot_q <= view_decode(ar_sel.area, ar_sel.word);
       rd_slot_hot_q <= NumTmSlots'(1) << ar_sel.slot;
       rd_sq_base_hot_q <= ar_hot;
       rd_sq_hot_q <= ar_hot;
@@ -590,7 +590,7 @@ module mo_regs
   always_ff @(posedge clk_i) begin
     if (aw_fire) begin
       wr_addr_sel_q <= aw_sel;
-      wr_view_hot_q <= view_decode(aw_sel);
+      wr_view_hot_q <= view_decode(aw_sel.area, aw_sel.word);
       wr_slot_hot_q <= NumTmSlots'(1) << aw_sel.slot;
       wr_sq_base_hot_q <= aw_hot;
       wr_sq_hot_q <= aw_hot;
@@ -977,11 +977,11 @@ module mo_regs
                    && wr_cq_base_hot_q == wr_sq_hot_q);
   write_view_hot_a :
   assert property (aw_held_q |-> wr_view_hot_q == view_decode(
-      wr_addr_sel_q
+      wr_addr_sel_q.area, wr_addr_sel_q.word
   ) && wr_slot_hot_q == NumTmSlots'(1) << wr_addr_sel_q.slot);
   read_view_hot_a :
   assert property (ar_held_q |-> rd_view_hot_q == view_decode(
-      rd_sel_q
+      rd_sel_q.area, rd_sel_q.word
   ) && rd_slot_hot_q == NumTmSlots'(1) << rd_sel_q.slot);
   queue_hot_a :
   assert property (ar_held_q |-> rd_sq_hot_q == NumQueues'(1) << rd_sel_q.index
