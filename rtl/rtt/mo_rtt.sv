@@ -126,6 +126,8 @@ module mo_rtt
   // TAG STOP VECTOR
   logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
+  logic [NumTags-1:0] ended_next;
+  logic [NumTags-1:0] failed_next;
   logic [NumTags-1:0] stop;
   logic               fail_valid;
   tag_t               fail_tag;
@@ -149,13 +151,16 @@ module mo_rtt
   // The answer and abort flags are registered, so a stop takes effect a cycle after
   // the flag rises. Both the segment opener and the reader act only at segment
   // boundaries, which the rule for discarding grants allows.
+  assign ended_next  = answered_i | aborting_i;
+  assign failed_next = (failed_q | fail_set) & ~answered_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ended_q  <= '0;
       failed_q <= '0;
     end else begin
-      ended_q  <= answered_i | aborting_i;
-      failed_q <= (failed_q | fail_set) & ~answered_i;
+      ended_q  <= ended_next;
+      failed_q <= failed_next;
     end
   end
 
@@ -584,8 +589,8 @@ module mo_rtt
   assign dout_rd_o = dout_rd_q;
 
   // DATA OUT BUFFER
-  logic buf_drop_valid;
-  tag_t buf_drop_tag;
+  logic read_lost;
+  tag_t read_lost_tag;
 
   mo_rtt_buf #(
       .Cfg(Cfg)
@@ -598,8 +603,8 @@ module mo_rtt
       .req_valid_i       (issue),
       .req_ready_o       (req_push_ready),
       .req_i             (req_push),
-      .stop_i            (stop),
-      .failed_i          (failed_q),
+      .ended_next_i      (ended_next),
+      .failed_next_i     (failed_next),
       .release_o         (release_slots),
       .dout_data_valid_i (dout_data_valid_i),
       .dout_data_i       (dout_data_i),
@@ -611,8 +616,8 @@ module mo_rtt
       .dout_beat_o       (dout_beat_o),
       .grant_done_valid_o(grant_done_valid_o),
       .grant_done_tag_o  (grant_done_tag_o),
-      .drop_valid_o      (buf_drop_valid),
-      .drop_tag_o        (buf_drop_tag),
+      .lost_valid_o      (read_lost),
+      .lost_tag_o        (read_lost_tag),
       .fail_valid_o      (fail_valid),
       .fail_tag_o        (fail_tag),
       .tag_err_valid_o   (tag_err_valid_o),
@@ -624,9 +629,9 @@ module mo_rtt
   // DISCARDED GRANTS
   // The opener drops the rest of a grant at a boundary, and the reader drops
   // segments it had fetched. Either one is lost traffic when the tag has ended,
-  // and a second event in the same cycle waits one cycle.
+  // which the reader checks itself, and a second event in the same cycle waits
+  // one cycle.
   logic open_lost;
-  logic read_lost;
   logic lost_wait_q;
   tag_t lost_wait_tag_q;
   logic lost_valid_q;
@@ -634,7 +639,6 @@ module mo_rtt
 
   // A discarded Query write is reported by the transmit builder as a dropped command.
   assign open_lost = empty_open && !cur_query_q && ended_q[cur_tag_q[TagIdxWidth-1:0]];
-  assign read_lost = buf_drop_valid && ended_q[buf_drop_tag[TagIdxWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -652,14 +656,14 @@ module mo_rtt
     end else if (open_lost) begin
       lost_tag_q <= cur_tag_q;
     end else if (read_lost) begin
-      lost_tag_q <= buf_drop_tag;
+      lost_tag_q <= read_lost_tag;
     end
     if (open_lost && read_lost) begin
-      lost_wait_tag_q <= buf_drop_tag;
+      lost_wait_tag_q <= read_lost_tag;
     end else if (lost_wait_q && open_lost) begin
       lost_wait_tag_q <= cur_tag_q;
     end else if (lost_wait_q && read_lost) begin
-      lost_wait_tag_q <= buf_drop_tag;
+      lost_wait_tag_q <= read_lost_tag;
     end
   end
 

@@ -17,8 +17,8 @@ module mo_rtt_buf
     input  logic                       req_valid_i,
     output logic                       req_ready_o,
     input  req_rec_t                   req_i,
-    input  logic     [Cfg.NumTags-1:0] stop_i,
-    input  logic     [Cfg.NumTags-1:0] failed_i,
+    input  logic     [Cfg.NumTags-1:0] ended_next_i,  // next state of the answered or aborting flags
+    input  logic     [Cfg.NumTags-1:0] failed_next_i,  // next state of the read failure marks
     output logic     [ SpaceWidth-1:0] release_o,
 
     // Read data
@@ -36,8 +36,8 @@ module mo_rtt_buf
     // Events
     output logic     grant_done_valid_o,
     output tag_t     grant_done_tag_o,
-    output logic     drop_valid_o,
-    output tag_t     drop_tag_o,
+    output logic     lost_valid_o,
+    output tag_t     lost_tag_o,
     output logic     fail_valid_o,
     output tag_t     fail_tag_o,
     output logic     tag_err_valid_o,
@@ -304,7 +304,37 @@ module mo_rtt_buf
   logic                              meta_valid_q;
   row_meta_t                         meta_q;
 
-  assign head_stop = stop_i[head.tag[TagIdxWidth-1:0]];
+  // HEAD LOOKUP
+  // The tag flags of the queue head are looked up in the next state of their
+  // vectors and registered, so no decision of the reader waits on a 256-way
+  // select. The head lengths are registered in the same cycle. Every new head
+  // spends one cycle here before it can be offered or dropped, which the reader
+  // hides because it reads rows twice as fast as the stream takes them.
+  logic                    head_look_q;  // the looked-up values belong to the head
+  logic                    head_stop_q;
+  logic                    head_failed_q;
+  logic                    head_ended_q;
+  logic [SegBeatWidth-1:0] head_beats_q;
+  logic [SegSlotWidth-1:0] head_slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_look_q <= 1'b0;
+    end else begin
+      head_look_q <= head_valid && !head_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_stop_q <= ended_next_i[head.tag[TagIdxWidth-1:0]]
+                 || failed_next_i[head.tag[TagIdxWidth-1:0]];
+    head_failed_q <= failed_next_i[head.tag[TagIdxWidth-1:0]];
+    head_ended_q <= ended_next_i[head.tag[TagIdxWidth-1:0]];
+    head_beats_q <= SegBeatWidth'((head.length + seg_len_t'(7)) >> 3);
+    head_slots_q <= SegSlotWidth'((head.length + seg_len_t'(SlotBytes - 1)) >> 4);
+  end
+
+  assign head_stop = head_stop_q;
   // A new offer waits for the offer register to empty rather than for its
   // handshake, which keeps the transmit builder's pick and the task management
   // hold behind it off the reader. The reader is still streaming the previous
@@ -319,12 +349,12 @@ module mo_rtt_buf
   // is legal on the stream. A first beat with an error keeps the header back.
   assign early_data = dout_data_valid_i && !dout_data_i.err && !seg_err_q
                     && !(beat_valid_q && beat_q.err);
-  assign offer_now = (rd_state_q == RdIdle) && head_valid && !head.empty && !head_stop
+  assign offer_now = (rd_state_q == RdIdle) && head_valid && head_look_q && !head.empty && !head_stop
                    && !discard_q && ((avail_q != '0) || early_data) && seg_out_free;
-  assign enter_drop = (rd_state_q == RdIdle) && head_valid && !head.empty
+  assign enter_drop = (rd_state_q == RdIdle) && head_valid && head_look_q && !head.empty
                     && (head_stop || discard_q);
-  assign drop_valid_o = enter_drop && !discard_q && !head.query;
-  assign drop_tag_o = head.tag;
+  assign lost_valid_o = enter_drop && !discard_q && !head.query && head_ended_q;
+  assign lost_tag_o = head.tag;
 
   // Row reads while streaming
   // The row end is found by comparing the beats left with both row sizes at
@@ -386,7 +416,7 @@ module mo_rtt_buf
     if (!rst_ni) begin
       drop_end_q <= '0;
     end else if (rd_state_q == RdIdle) begin
-      drop_end_q <= rd_slot_q + slot_ptr_t'(head.length >> 4) + slot_ptr_t'(|head.length[3:0]);
+      drop_end_q <= rd_slot_q + slot_ptr_t'(head_slots_q);
     end
   end
 
@@ -440,11 +470,11 @@ module mo_rtt_buf
         RdIdle: begin
           if (offer_now) begin
             rd_state_q <= RdStream;
-            beats_left_q <= SegBeatWidth'((head.length + seg_len_t'(7)) >> 3);
+            beats_left_q <= head_beats_q;
             dout_seg_valid_q <= 1'b1;
           end else if (enter_drop) begin
             rd_state_q   <= RdDrop;
-            slots_left_q <= SegSlotWidth'((head.length + seg_len_t'(SlotBytes - 1)) >> 4);
+            slots_left_q <= head_slots_q;
           end else if (head_pop) begin
             discard_q <= 1'b0;
           end
@@ -489,7 +519,7 @@ module mo_rtt_buf
       dout_seg_q.length <= len_t'(head.length);
       dout_seg_q.query <= head.query;
       dout_seg_q.discard <= qry_close;
-      dout_seg_q.read_failed <= qry_close && !head.empty && failed_i[head.tag[TagIdxWidth-1:0]];
+      dout_seg_q.read_failed <= qry_close && !head.empty && head_failed_q;
     end
   end
 
@@ -632,6 +662,14 @@ module mo_rtt_buf
   assert property (!(offer_now && qry_close));
   query_single_segment_a :
   assert property (head_valid && head.query |-> head.grant_last);
+  head_look_valid_a :
+  assert property (head_look_q |-> head_valid);
+  head_lengths_a :
+  assert property (head_look_q |-> head_beats_q == SegBeatWidth'((head.length + seg_len_t'(7)) >> 3)
+                   && head_slots_q == SegSlotWidth'((head.length + seg_len_t'(15)) >> 4));
+  head_flags_a :
+  assert property (head_look_q |-> head_ended_q == $past(ended_next_i[head.tag[TagIdxWidth-1:0]])
+                   && head_failed_q == $past(failed_next_i[head.tag[TagIdxWidth-1:0]]));
   stream_has_head_a :
   assert property (rd_state_q != RdIdle |-> head_valid && !head.empty);
   dout_seg_stable_a :
