@@ -230,8 +230,9 @@ module mo_rtt
   // GRANT CURSOR
   // The cursor holds the open segment and the sums of the one after it. A load
   // writes them to load_* and a step to step_*, and a registered flag picks the
-  // pair in use. Each sum is an 18-bit add with its upper carry held apart, so
-  // the step adds one segment to the picked pair within the cycle.
+  // pair in use. Each sum is an 18-bit add with its upper carry held apart. The
+  // step adds one segment to both pairs and compares both, and copies of the
+  // flag pick the results, so the flag never waits ahead of an adder.
   lun_t                        cur_lun_q;
   seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
   seg_len_t                    cur_len_q;  // length of the segment that opens next
@@ -239,6 +240,10 @@ module mo_rtt
   len_t                        cur_off_q;
   len_t                        cur_rem_q;
   logic                        cur_loaded_q;  // no segment opened since the load
+  logic                        cur_loaded_off_q;  // copy for the next offset
+  logic                        cur_loaded_off_step_q;  // copy for the offset step
+  logic                        cur_loaded_rem_q;  // copy for the next remainder
+  logic                        cur_loaded_rem_step_q;  // copy for the remainder step
   logic                        head_ready_q;  // the prepared sums belong to the head
   part_t                       load_off_next_q;
   part_t                       load_rem_next_q;
@@ -246,8 +251,6 @@ module mo_rtt
   part_t                       step_off_next_q;
   part_t                       step_rem_next_q;
   logic                        step_more_q;
-  part_t                       next_off_part;
-  part_t                       next_rem_part;
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
@@ -268,11 +271,9 @@ module mo_rtt
   logic                        cur_load;
   logic                        open_fire;
 
-  assign next_off_part = cur_loaded_q ? load_off_next_q : step_off_next_q;
-  assign next_rem_part = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
-  assign cur_off_next  = sum_of(next_off_part);
-  assign cur_rem_next  = rem_of(next_rem_part);
-  assign cur_more      = cur_loaded_q ? load_more_q : step_more_q;
+  assign cur_off_next = cur_loaded_off_q ? sum_of(load_off_next_q) : sum_of(step_off_next_q);
+  assign cur_rem_next = cur_loaded_rem_q ? rem_of(load_rem_next_q) : rem_of(step_rem_next_q);
+  assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
 
   // A grant loads only into an idle cursor, a cycle after the previous grant
   // opened its last segment. The load and the queue pop then never wait on
@@ -408,19 +409,31 @@ module mo_rtt
 
   // STEP SUMS
   assign step_seg = step_t'(cur_seg_q);
-  assign step_off_part = part_add(cur_off_next, step_seg);
-  assign step_rem_part = part_sub(cur_rem_next, step_seg);
-  assign step_rem_more = rem_above(next_rem_part, step_seg);
+  assign step_off_part = cur_loaded_off_step_q ? part_add(sum_of(load_off_next_q), step_seg)
+                                               : part_add(sum_of(step_off_next_q), step_seg);
+  assign step_rem_part = cur_loaded_rem_step_q ? part_sub(rem_of(load_rem_next_q), step_seg)
+                                               : part_sub(rem_of(step_rem_next_q), step_seg);
+  assign step_rem_more = cur_loaded_q ? rem_above(load_rem_next_q, step_seg)
+                                      : rem_above(step_rem_next_q, step_seg);
   assign step_len = step_rem_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
   assign step_seg_slots = first_slots(cur_seg_q);
-  assign step_rem_slots = first_slots(cur_rem_next[DoutSegWidth-1:0]);
+  assign step_rem_slots = cur_loaded_q ? first_slots(load_rem_next_q.low[DoutSegWidth-1:0])
+                                       : first_slots(step_rem_next_q.low[DoutSegWidth-1:0]);
   assign step_slots = step_rem_more ? step_seg_slots : step_rem_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_loaded_q <= 1'b0;
+      cur_loaded_off_q <= 1'b0;
+      cur_loaded_off_step_q <= 1'b0;
+      cur_loaded_rem_q <= 1'b0;
+      cur_loaded_rem_step_q <= 1'b0;
     end else if (cur_load || open_fire) begin
       cur_loaded_q <= !cur_valid_q;
+      cur_loaded_off_q <= !cur_valid_q;
+      cur_loaded_off_step_q <= !cur_valid_q;
+      cur_loaded_rem_q <= !cur_valid_q;
+      cur_loaded_rem_step_q <= !cur_valid_q;
     end
   end
 
@@ -496,6 +509,10 @@ module mo_rtt
   req_rec_t                         req_push;
   logic                             dout_rd_valid_q;
   dout_rd_req_t                     dout_rd_q;
+  dout_rd_req_t                     rd_req;
+  logic                             skid_valid_q;
+  dout_rd_req_t                     skid_q;
+  logic                             out_load;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
   assign new_len = cur_len_q;
@@ -520,7 +537,7 @@ module mo_rtt
   // Both space checks are made before the segment state picks one.
   assign space_open = space_q >= SpaceWidth'(cur_slots_q);
   assign space_next = space_q >= SpaceWidth'(seg_slots_q);
-  assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
+  assign out_free = !skid_valid_q;
   assign can_issue = out_free && req_push_ready && (seg_active_q ? space_next : space_open);
   assign seg_open = at_boundary && !cur_stop_q && seg_push_ready && can_issue;
   assign issue = seg_open || (seg_active_q && can_issue);
@@ -550,7 +567,6 @@ module mo_rtt
       seg_active_pick_q <= 1'b0;
       seg_id_q <= '0;
       space_q <= SpaceWidth'(UsableSlots);
-      dout_rd_valid_q <= 1'b0;
     end else begin
       if (issue) begin
         seg_active_q <= !req_last;
@@ -560,11 +576,6 @@ module mo_rtt
         seg_id_q <= seg_id_q + 1'b1;
       end
       space_q <= issue ? space_taken : space_kept;
-      if (issue) begin
-        dout_rd_valid_q <= 1'b1;
-      end else if (dout_rd_ready_i) begin
-        dout_rd_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -575,13 +586,45 @@ module mo_rtt
       seg_rem_q <= seg_rem_next;
       seg_slots_q <= first_slots(seg_rem_next);
       seg_off_q <= {req_page, req_off[ReqShift-1:0]};
-      dout_rd_q.tag <= req_push.tag;
-      dout_rd_q.offset <= req_off;
-      dout_rd_q.length <= len_t'(req_len);
     end
     if (seg_open) begin
       seg_tag_q <= cur_tag_q;
       seg_sid_q <= seg_id_q;
+    end
+  end
+
+  // REQUEST OUTPUT
+  // A skid register behind the output lets the issue start from flip-flops
+  // instead of waiting on the DMA ready. A request issued while the output is
+  // held waits there, and no request issues while it is full.
+  assign out_load = !dout_rd_valid_q || dout_rd_ready_i;
+
+  always_comb begin
+    rd_req.tag = req_push.tag;
+    rd_req.offset = req_off;
+    rd_req.length = len_t'(req_len);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dout_rd_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        dout_rd_valid_q <= skid_valid_q || issue;
+      end
+      skid_valid_q <= !out_load && (skid_valid_q || issue);
+    end
+  end
+
+  // Both data registers load without the issue, which leaves the valid flags
+  // as the only state that waits on it.
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      dout_rd_q <= skid_valid_q ? skid_q : rd_req;
+    end
+    if (!skid_valid_q) begin
+      skid_q <= rd_req;
     end
   end
 
@@ -684,6 +727,8 @@ module mo_rtt
   assert property (dout_rd_valid_o |-> dout_rd_o.length != '0 && dout_rd_o.length <= ReqBytes);
   seg_fits_a :
   assert property (seg_open |-> new_len != '0 && new_len <= cur_seg_q);
+  skid_behind_output_a :
+  assert property (skid_valid_q |-> dout_rd_valid_q);
   issue_room_a :
   assert property (issue |-> req_push_ready && out_free);
   cursor_ahead_a :
@@ -718,6 +763,9 @@ module mo_rtt
       head_rem_one_q
   ) == grant_head.grant.count - len_t'(head_seg) &&
       head_more_q == (grant_head.grant.count > len_t'(head_seg)));
+  loaded_copies_a :
+  assert property (cur_loaded_off_q == cur_loaded_q && cur_loaded_off_step_q == cur_loaded_q
+                   && cur_loaded_rem_q == cur_loaded_q && cur_loaded_rem_step_q == cur_loaded_q);
   active_copy_a :
   assert property (seg_active_pick_q == seg_active_q);
   lost_no_pile_a :
