@@ -321,6 +321,11 @@ module mo_rtt_buf
   logic                    head_ended_q;
   logic [SegBeatWidth-1:0] head_beats_q;
   logic [SegSlotWidth-1:0] head_slots_q;
+  logic                    head_ended_next;
+  logic                    head_failed_next;
+
+  assign head_ended_next  = ended_next_i[head.tag[TagIdxWidth-1:0]];
+  assign head_failed_next = failed_next_i[head.tag[TagIdxWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -331,10 +336,9 @@ module mo_rtt_buf
   end
 
   always_ff @(posedge clk_i) begin
-    head_stop_q <= ended_next_i[head.tag[TagIdxWidth-1:0]]
-                 || failed_next_i[head.tag[TagIdxWidth-1:0]];
-    head_failed_q <= failed_next_i[head.tag[TagIdxWidth-1:0]];
-    head_ended_q <= ended_next_i[head.tag[TagIdxWidth-1:0]];
+    head_stop_q <= head_ended_next || head_failed_next;
+    head_failed_q <= head_failed_next;
+    head_ended_q <= head_ended_next;
     head_beats_q <= SegBeatWidth'((head.length + seg_len_t'(7)) >> 3);
     head_slots_q <= SegSlotWidth'((head.length + seg_len_t'(SlotBytes - 1)) >> 4);
   end
@@ -673,8 +677,9 @@ module mo_rtt_buf
   assert property (head_look_q |-> head_beats_q == SegBeatWidth'((head.length + seg_len_t'(7)) >> 3)
                    && head_slots_q == SegSlotWidth'((head.length + seg_len_t'(15)) >> 4));
   head_flags_a :
-  assert property (head_look_q |-> head_ended_q == $past(ended_next_i[head.tag[TagIdxWidth-1:0]])
-                   && head_failed_q == $past(failed_next_i[head.tag[TagIdxWidth-1:0]]));
+  assert property (head_look_q |-> head_ended_q == $past(head_ended_next)
+                   && head_failed_q == $past(head_failed_next)
+                   && head_stop_q == (head_ended_q || head_failed_q));
   stream_has_head_a :
   assert property (rd_state_q != RdIdle |-> head_valid && !head.empty);
   dout_seg_stable_a :
