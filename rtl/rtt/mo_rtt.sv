@@ -335,7 +335,7 @@ module mo_rtt
       cur_stop_q <= 1'b0;
     end else if (cur_valid_q) begin
       cur_stop_q <= stop_kept;
-    end else begin
+    end else if (cur_load) begin
       cur_stop_q <= grant_head_valid ? stop_head : stop_direct;
     end
   end
@@ -428,7 +428,7 @@ module mo_rtt
       cur_loaded_off_step_q <= 1'b0;
       cur_loaded_rem_q <= 1'b0;
       cur_loaded_rem_step_q <= 1'b0;
-    end else if (cur_free || open_fire) begin
+    end else if (cur_load || open_fire) begin
       cur_loaded_q <= !cur_valid_q;
       cur_loaded_off_q <= !cur_valid_q;
       cur_loaded_off_step_q <= !cur_valid_q;
@@ -438,11 +438,9 @@ module mo_rtt
   end
 
   // A load only meets an idle cursor and a step a busy one, so the cursor
-  // state picks the new values and only the late open enables. An idle cursor
-  // takes the load values in every cycle, which keeps the grant valid inputs
-  // off these registers. They are read only while cur_valid_q is set.
+  // state picks the new values and the late load and open only enable.
   always_ff @(posedge clk_i) begin
-    if (cur_free) begin
+    if (cur_load) begin
       cur_tag_q       <= grant_next.grant.tag;
       cur_tag_mark_q  <= grant_next.grant.tag;
       cur_tag_stop_q  <= grant_next.grant.tag;
@@ -454,7 +452,7 @@ module mo_rtt
       load_more_q     <= load_more;
     end
 
-    if (cur_free || open_fire) begin
+    if (cur_load || open_fire) begin
       cur_off_q   <= cur_valid_q ? cur_off_next : grant_next.grant.offset;
       cur_rem_q   <= cur_valid_q ? cur_rem_next : grant_next.grant.count;
       cur_len_q   <= cur_valid_q ? step_len : load_len;

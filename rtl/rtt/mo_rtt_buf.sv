@@ -160,8 +160,6 @@ module mo_rtt_buf
   logic      [SlotBits-1:0] asm_q;
   logic                     wr_upper;
   logic                     wr_upper_data_q;  // copy of wr_slot_q[0] for the row data
-  logic      [         1:0] wr_slot_low_q;  // copy of wr_slot_q[1:0] for the readable count
-  logic                     wr_req_avail;  // copy of wr_req for the readable count
   logic                     seg_end_beat;
   logic                     wr_req;
   logic      [         1:0] commit_step;  // slots made readable by this write
@@ -177,20 +175,17 @@ module mo_rtt_buf
   assign beat_data = seg_err_q ? '0 : beat_q.data;
   assign wr_data = {beat_data, wr_upper_data_q ? asm_q : beat_data};
   assign req_pop = beat_valid_q && beat_q.last;
-  assign commit_step = wr_slot_low_q + 2'd1 - commit_q[1:0];
-  assign wr_req_avail = beat_valid_q && (wr_slot_low_q[0] || seg_end_beat);
+  assign commit_step = wr_slot_q[1:0] + 2'd1 - commit_q[1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_slot_q <= '0;
       wr_upper_data_q <= 1'b0;
-      wr_slot_low_q <= '0;
       commit_q <= '0;
     end else begin
       if (beat_valid_q) begin
         wr_slot_q <= wr_slot_q + 1'b1;
         wr_upper_data_q <= !wr_upper_data_q;
-        wr_slot_low_q <= wr_slot_low_q + 2'd1;
       end
       if (wr_req) begin
         commit_q <= wr_slot_q + 1'b1;
@@ -389,8 +384,8 @@ module mo_rtt_buf
   assign drop_step = (rd_state_q == RdDrop) && !drop_done;
 
   // Drop updates for both outcomes of the compare
-  assign drop_avail = drop_short ? (wr_req_avail ? slot_ptr_t'(commit_step) : '0)
-                                 : avail_q + (wr_req_avail ? slot_ptr_t'(commit_step) : '0)
+  assign drop_avail = drop_short ? (wr_req ? slot_ptr_t'(commit_step) : '0)
+                                 : avail_q + (wr_req ? slot_ptr_t'(commit_step) : '0)
                                    - slot_ptr_t'(slots_left_q);
   assign drop_rd_slot = drop_short ? commit_q : drop_end_q;
   assign drop_left = drop_short ? slots_left_q - SegSlotWidth'(avail_q) : '0;
@@ -448,8 +443,8 @@ module mo_rtt_buf
 
   assign avail_written = avail_q + slot_ptr_t'(commit_step);
   assign avail_read = avail_q - rd_step;
-  assign avail_next = ({SlotPtrWidth{wr_req_avail}} & avail_written)
-                    | ({SlotPtrWidth{!wr_req_avail}} & avail_read);
+  assign avail_next = ({SlotPtrWidth{wr_req}} & avail_written)
+                    | ({SlotPtrWidth{!wr_req}} & avail_read);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -650,7 +645,7 @@ module mo_rtt_buf
   full_beat_inside_a :
   assert property (dout_data_valid_i && !dout_data_i.last |-> dout_data_i.nbytes == 5'd16);
   upper_copy_a :
-  assert property (wr_upper_data_q == wr_slot_q[0] && wr_slot_low_q == wr_slot_q[1:0]);
+  assert property (wr_upper_data_q == wr_slot_q[0]);
   commit_behind_writer_a :
   assert property (wr_slot_q - commit_q <= slot_ptr_t'(2));
   reader_behind_commit_a :
