@@ -372,6 +372,12 @@ module mo_fv_seg_fetch
                 && u_rtt.cur_len_q == (u_rtt.cur_more ? u_rtt.cur_seg_q
                                                      : u_rtt.cur_rem_q[DoutSegWidth-1:0]));
       end
+      cursor_flag_copies :
+      assert (u_rtt.cur_loaded_off_q == u_rtt.cur_loaded_q
+              && u_rtt.cur_loaded_off_step_q == u_rtt.cur_loaded_q
+              && u_rtt.cur_loaded_rem_q == u_rtt.cur_loaded_q
+              && u_rtt.cur_loaded_rem_step_q == u_rtt.cur_loaded_q);
+      request_skid : assert (!u_rtt.skid_valid_q || u_rtt.dout_rd_valid_q);
       if (u_rtt.cur_valid_q) begin
         cursor_tag_copies :
         assert (u_rtt.cur_tag_mark_q == u_rtt.cur_tag_q && u_rtt.cur_tag_stop_q == u_rtt.cur_tag_q);
