@@ -126,6 +126,8 @@ module mo_rtt
   // TAG STOP VECTOR
   logic [NumTags-1:0] ended_q;  // answered or aborting
   logic [NumTags-1:0] failed_q;
+  logic [NumTags-1:0] ended_next;
+  logic [NumTags-1:0] failed_next;
   logic [NumTags-1:0] stop;
   logic               fail_valid;
   tag_t               fail_tag;
@@ -149,13 +151,16 @@ module mo_rtt
   // The answer and abort flags are registered, so a stop takes effect a cycle after
   // the flag rises. Both the segment opener and the reader act only at segment
   // boundaries, which the rule for discarding grants allows.
+  assign ended_next  = answered_i | aborting_i;
+  assign failed_next = (failed_q | fail_set) & ~answered_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ended_q  <= '0;
       failed_q <= '0;
     end else begin
-      ended_q  <= answered_i | aborting_i;
-      failed_q <= (failed_q | fail_set) & ~answered_i;
+      ended_q  <= ended_next;
+      failed_q <= failed_next;
     end
   end
 
@@ -225,8 +230,9 @@ module mo_rtt
   // GRANT CURSOR
   // The cursor holds the open segment and the sums of the one after it. A load
   // writes them to load_* and a step to step_*, and a registered flag picks the
-  // pair in use. Each sum is an 18-bit add with its upper carry held apart, so
-  // the step adds one segment to the picked pair within the cycle.
+  // pair in use. Each sum is an 18-bit add with its upper carry held apart. The
+  // step adds one segment to both pairs and compares both, and copies of the
+  // flag pick the results, so the flag never waits ahead of an adder.
   lun_t                        cur_lun_q;
   seg_len_t                    cur_seg_q;  // segment size, kept for the whole grant
   seg_len_t                    cur_len_q;  // length of the segment that opens next
@@ -234,6 +240,10 @@ module mo_rtt
   len_t                        cur_off_q;
   len_t                        cur_rem_q;
   logic                        cur_loaded_q;  // no segment opened since the load
+  logic                        cur_loaded_off_q;  // copy for the next offset
+  logic                        cur_loaded_off_step_q;  // copy for the offset step
+  logic                        cur_loaded_rem_q;  // copy for the next remainder
+  logic                        cur_loaded_rem_step_q;  // copy for the remainder step
   logic                        head_ready_q;  // the prepared sums belong to the head
   part_t                       load_off_next_q;
   part_t                       load_rem_next_q;
@@ -241,8 +251,6 @@ module mo_rtt
   part_t                       step_off_next_q;
   part_t                       step_rem_next_q;
   logic                        step_more_q;
-  part_t                       next_off_part;
-  part_t                       next_rem_part;
   len_t                        cur_off_next;  // cur_off_q plus one segment
   len_t                        cur_rem_next;  // cur_rem_q less one segment
   logic                        cur_more;  // more than one segment left
@@ -263,11 +271,9 @@ module mo_rtt
   logic                        cur_load;
   logic                        open_fire;
 
-  assign next_off_part = cur_loaded_q ? load_off_next_q : step_off_next_q;
-  assign next_rem_part = cur_loaded_q ? load_rem_next_q : step_rem_next_q;
-  assign cur_off_next  = sum_of(next_off_part);
-  assign cur_rem_next  = rem_of(next_rem_part);
-  assign cur_more      = cur_loaded_q ? load_more_q : step_more_q;
+  assign cur_off_next = cur_loaded_off_q ? sum_of(load_off_next_q) : sum_of(step_off_next_q);
+  assign cur_rem_next = cur_loaded_rem_q ? rem_of(load_rem_next_q) : rem_of(step_rem_next_q);
+  assign cur_more     = cur_loaded_q ? load_more_q : step_more_q;
 
   // A grant loads only into an idle cursor, a cycle after the previous grant
   // opened its last segment. The load and the queue pop then never wait on
@@ -403,19 +409,31 @@ module mo_rtt
 
   // STEP SUMS
   assign step_seg = step_t'(cur_seg_q);
-  assign step_off_part = part_add(cur_off_next, step_seg);
-  assign step_rem_part = part_sub(cur_rem_next, step_seg);
-  assign step_rem_more = rem_above(next_rem_part, step_seg);
+  assign step_off_part = cur_loaded_off_step_q ? part_add(sum_of(load_off_next_q), step_seg)
+                                               : part_add(sum_of(step_off_next_q), step_seg);
+  assign step_rem_part = cur_loaded_rem_step_q ? part_sub(rem_of(load_rem_next_q), step_seg)
+                                               : part_sub(rem_of(step_rem_next_q), step_seg);
+  assign step_rem_more = cur_loaded_q ? rem_above(load_rem_next_q, step_seg)
+                                      : rem_above(step_rem_next_q, step_seg);
   assign step_len = step_rem_more ? cur_seg_q : cur_rem_next[DoutSegWidth-1:0];
   assign step_seg_slots = first_slots(cur_seg_q);
-  assign step_rem_slots = first_slots(cur_rem_next[DoutSegWidth-1:0]);
+  assign step_rem_slots = cur_loaded_q ? first_slots(load_rem_next_q.low[DoutSegWidth-1:0])
+                                       : first_slots(step_rem_next_q.low[DoutSegWidth-1:0]);
   assign step_slots = step_rem_more ? step_seg_slots : step_rem_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_loaded_q <= 1'b0;
+      cur_loaded_off_q <= 1'b0;
+      cur_loaded_off_step_q <= 1'b0;
+      cur_loaded_rem_q <= 1'b0;
+      cur_loaded_rem_step_q <= 1'b0;
     end else if (cur_load || open_fire) begin
       cur_loaded_q <= !cur_valid_q;
+      cur_loaded_off_q <= !cur_valid_q;
+      cur_loaded_off_step_q <= !cur_valid_q;
+      cur_loaded_rem_q <= !cur_valid_q;
+      cur_loaded_rem_step_q <= !cur_valid_q;
     end
   end
 
@@ -491,6 +509,10 @@ module mo_rtt
   req_rec_t                         req_push;
   logic                             dout_rd_valid_q;
   dout_rd_req_t                     dout_rd_q;
+  dout_rd_req_t                     rd_req;
+  logic                             skid_valid_q;
+  dout_rd_req_t                     skid_q;
+  logic                             out_load;
 
   assign at_boundary = cur_valid_q && !seg_active_q;
   assign new_len = cur_len_q;
@@ -515,7 +537,7 @@ module mo_rtt
   // Both space checks are made before the segment state picks one.
   assign space_open = space_q >= SpaceWidth'(cur_slots_q);
   assign space_next = space_q >= SpaceWidth'(seg_slots_q);
-  assign out_free = !dout_rd_valid_q || dout_rd_ready_i;
+  assign out_free = !skid_valid_q;
   assign can_issue = out_free && req_push_ready && (seg_active_q ? space_next : space_open);
   assign seg_open = at_boundary && !cur_stop_q && seg_push_ready && can_issue;
   assign issue = seg_open || (seg_active_q && can_issue);
@@ -545,7 +567,6 @@ module mo_rtt
       seg_active_pick_q <= 1'b0;
       seg_id_q <= '0;
       space_q <= SpaceWidth'(UsableSlots);
-      dout_rd_valid_q <= 1'b0;
     end else begin
       if (issue) begin
         seg_active_q <= !req_last;
@@ -555,11 +576,6 @@ module mo_rtt
         seg_id_q <= seg_id_q + 1'b1;
       end
       space_q <= issue ? space_taken : space_kept;
-      if (issue) begin
-        dout_rd_valid_q <= 1'b1;
-      end else if (dout_rd_ready_i) begin
-        dout_rd_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -570,9 +586,6 @@ module mo_rtt
       seg_rem_q <= seg_rem_next;
       seg_slots_q <= first_slots(seg_rem_next);
       seg_off_q <= {req_page, req_off[ReqShift-1:0]};
-      dout_rd_q.tag <= req_push.tag;
-      dout_rd_q.offset <= req_off;
-      dout_rd_q.length <= len_t'(req_len);
     end
     if (seg_open) begin
       seg_tag_q <= cur_tag_q;
@@ -580,12 +593,47 @@ module mo_rtt
     end
   end
 
+  // REQUEST OUTPUT
+  // A skid register behind the output lets the issue start from flip-flops
+  // instead of waiting on the DMA ready. A request issued while the output is
+  // held waits there, and no request issues while it is full.
+  assign out_load = !dout_rd_valid_q || dout_rd_ready_i;
+
+  always_comb begin
+    rd_req.tag = req_push.tag;
+    rd_req.offset = req_off;
+    rd_req.length = len_t'(req_len);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dout_rd_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        dout_rd_valid_q <= skid_valid_q || issue;
+      end
+      skid_valid_q <= !out_load && (skid_valid_q || issue);
+    end
+  end
+
+  // Both data registers load without the issue, which leaves the valid flags
+  // as the only state that waits on it.
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      dout_rd_q <= skid_valid_q ? skid_q : rd_req;
+    end
+    if (!skid_valid_q) begin
+      skid_q <= rd_req;
+    end
+  end
+
   assign dout_rd_valid_o = dout_rd_valid_q;
   assign dout_rd_o = dout_rd_q;
 
   // DATA OUT BUFFER
-  logic buf_drop_valid;
-  tag_t buf_drop_tag;
+  logic read_lost;
+  tag_t read_lost_tag;
 
   mo_rtt_buf #(
       .Cfg(Cfg)
@@ -598,8 +646,8 @@ module mo_rtt
       .req_valid_i       (issue),
       .req_ready_o       (req_push_ready),
       .req_i             (req_push),
-      .stop_i            (stop),
-      .failed_i          (failed_q),
+      .ended_next_i      (ended_next),
+      .failed_next_i     (failed_next),
       .release_o         (release_slots),
       .dout_data_valid_i (dout_data_valid_i),
       .dout_data_i       (dout_data_i),
@@ -611,8 +659,8 @@ module mo_rtt
       .dout_beat_o       (dout_beat_o),
       .grant_done_valid_o(grant_done_valid_o),
       .grant_done_tag_o  (grant_done_tag_o),
-      .drop_valid_o      (buf_drop_valid),
-      .drop_tag_o        (buf_drop_tag),
+      .lost_valid_o      (read_lost),
+      .lost_tag_o        (read_lost_tag),
       .fail_valid_o      (fail_valid),
       .fail_tag_o        (fail_tag),
       .tag_err_valid_o   (tag_err_valid_o),
@@ -624,9 +672,9 @@ module mo_rtt
   // DISCARDED GRANTS
   // The opener drops the rest of a grant at a boundary, and the reader drops
   // segments it had fetched. Either one is lost traffic when the tag has ended,
-  // and a second event in the same cycle waits one cycle.
+  // which the reader checks itself, and a second event in the same cycle waits
+  // one cycle.
   logic open_lost;
-  logic read_lost;
   logic lost_wait_q;
   tag_t lost_wait_tag_q;
   logic lost_valid_q;
@@ -634,7 +682,6 @@ module mo_rtt
 
   // A discarded Query write is reported by the transmit builder as a dropped command.
   assign open_lost = empty_open && !cur_query_q && ended_q[cur_tag_q[TagIdxWidth-1:0]];
-  assign read_lost = buf_drop_valid && ended_q[buf_drop_tag[TagIdxWidth-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -652,14 +699,14 @@ module mo_rtt
     end else if (open_lost) begin
       lost_tag_q <= cur_tag_q;
     end else if (read_lost) begin
-      lost_tag_q <= buf_drop_tag;
+      lost_tag_q <= read_lost_tag;
     end
     if (open_lost && read_lost) begin
-      lost_wait_tag_q <= buf_drop_tag;
+      lost_wait_tag_q <= read_lost_tag;
     end else if (lost_wait_q && open_lost) begin
       lost_wait_tag_q <= cur_tag_q;
     end else if (lost_wait_q && read_lost) begin
-      lost_wait_tag_q <= buf_drop_tag;
+      lost_wait_tag_q <= read_lost_tag;
     end
   end
 
@@ -680,6 +727,8 @@ module mo_rtt
   assert property (dout_rd_valid_o |-> dout_rd_o.length != '0 && dout_rd_o.length <= ReqBytes);
   seg_fits_a :
   assert property (seg_open |-> new_len != '0 && new_len <= cur_seg_q);
+  skid_behind_output_a :
+  assert property (skid_valid_q |-> dout_rd_valid_q);
   issue_room_a :
   assert property (issue |-> req_push_ready && out_free);
   cursor_ahead_a :
@@ -714,6 +763,9 @@ module mo_rtt
       head_rem_one_q
   ) == grant_head.grant.count - len_t'(head_seg) &&
       head_more_q == (grant_head.grant.count > len_t'(head_seg)));
+  loaded_copies_a :
+  assert property (cur_loaded_off_q == cur_loaded_q && cur_loaded_off_step_q == cur_loaded_q
+                   && cur_loaded_rem_q == cur_loaded_q && cur_loaded_rem_step_q == cur_loaded_q);
   active_copy_a :
   assert property (seg_active_pick_q == seg_active_q);
   lost_no_pile_a :
