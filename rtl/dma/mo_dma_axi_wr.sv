@@ -47,6 +47,7 @@ module mo_dma_axi_wr
   localparam int unsigned IdIdxWidth = $clog2(DataWriteIds);
   localparam int unsigned OrderDepth = 4;
   localparam int unsigned CplPassLimit = 8;  // data bursts taken ahead of a waiting entry
+  localparam int unsigned BurstDepth = 16;
 
   typedef struct packed {
     logic      cpl;
@@ -55,15 +56,16 @@ module mo_dma_axi_wr
 
   // Occupancy is not needed, each queue's own ready throttles it.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [1:0] cpl_count;
-  logic        [2:0] order_count;
-  logic        [2:0] cplw_count;
+  logic        [                     1:0] cpl_count;
+  logic        [                     2:0] order_count;
+  logic        [                     2:0] cplw_count;
+  logic        [$clog2(BurstDepth+1)-1:0] burst_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // COMPLETION QUEUE
-  logic              cpl_valid;
-  logic              cpl_pop;
-  cpl_wr_req_t       cpl_head;
+  logic                                   cpl_valid;
+  logic                                   cpl_pop;
+  cpl_wr_req_t                            cpl_head;
 
   mo_fifo #(
       .data_t(cpl_wr_req_t),
@@ -79,6 +81,31 @@ module mo_dma_axi_wr
       .out_ready_i(cpl_pop),
       .out_data_o (cpl_head),
       .count_o    (cpl_count)
+  );
+
+  // BURST QUEUE
+  // Bursts are taken here before they have a write ID. A run of answers can
+  // hold every ID for a whole write latency, and the response buffer bursts
+  // must not back up into the receive parser, where an RTT would wait behind
+  // them.
+  logic     burst_valid;
+  logic     burst_pop;
+  data_wr_t burst_head;
+
+  mo_fifo #(
+      .data_t(data_wr_t),
+      .Depth (BurstDepth)
+  ) u_burst_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (burst_valid_i),
+      .in_ready_o (burst_ready_o),
+      .in_data_i  (burst_i),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (burst_head),
+      .count_o    (burst_count)
   );
 
   // WRITE ID TABLE
@@ -119,20 +146,19 @@ module mo_dma_axi_wr
 
   assign flight_room = 32'(flight_q) < NumAxiIds;
   assign cpl_can = aw_room && flight_room && cpl_valid && order_ready && cplw_ready;
-  assign burst_can = aw_room && flight_room && burst_valid_i && id_free_any && order_ready;
+  assign burst_can = aw_room && flight_room && burst_valid && id_free_any && order_ready;
 
-  // Data and response buffer bursts go ahead of completion entries. A burst
-  // that waits for an ID holds the receive parser, and with it any RTT behind
-  // the answer, while an entry only waits in the completion writer. An entry
-  // passed over CplPassLimit times takes the next turn.
+  // Data and response buffer bursts go ahead of completion entries, because an
+  // entry only waits in the completion writer. An entry passed over
+  // CplPassLimit times takes the next turn.
   assign cpl_turn = cpl_passed_q == 4'(CplPassLimit);
   assign take_cpl = cpl_can && (!burst_can || cpl_turn);
   assign take_burst = burst_can && !take_cpl;
   assign cpl_pop = take_cpl;
-  assign burst_ready_o = take_burst;
+  assign burst_pop = take_burst;
   assign order_push = take_cpl || take_burst;
   assign order_in.cpl = take_cpl;
-  assign order_in.len = take_cpl ? '0 : burst_i.len;
+  assign order_in.len = take_cpl ? '0 : burst_head.len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,8 +215,8 @@ module mo_dma_axi_wr
         aw_slot_q[aw_wr_sel_q].len  <= 8'd0;
       end else begin
         aw_slot_q[aw_wr_sel_q].id   <= id_free_idx;
-        aw_slot_q[aw_wr_sel_q].addr <= {burst_i.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
-        aw_slot_q[aw_wr_sel_q].len  <= 8'(burst_i.len);
+        aw_slot_q[aw_wr_sel_q].addr <= {burst_head.addr[AddrWidth-1:LaneWidth], LaneWidth'(0)};
+        aw_slot_q[aw_wr_sel_q].len  <= 8'(burst_head.len);
       end
     end
   end
@@ -453,7 +479,7 @@ module mo_dma_axi_wr
     end else begin
       if (take_burst) begin
         id_busy_q[id_free_idx] <= 1'b1;
-        id_tag_q[id_free_idx]  <= burst_i.tag;
+        id_tag_q[id_free_idx]  <= burst_head.tag;
       end
       if (b_ok_data) begin
         id_busy_q[b_idx] <= 1'b0;
