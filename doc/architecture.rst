@@ -1008,14 +1008,19 @@ Descriptor, list and completion traffic must not delay a Data Out read:
 Response traffic must not hold the RTT in the receive parser:
 
 - An RTT behind an answer waits until the DMA has taken the answer's response
-  buffer beats. Those beats wait for a write ID when all 16 writes are
-  outstanding, which happens when many answers arrive close together. Data
-  and response buffer bursts therefore take AW ahead of completion entries,
-  which only wait in the completion writer. An entry passed over eight times
-  takes the next turn, so entries are never starved.
-- With completion entries first, ``perf_write_latency_busy`` missed its
-  target on 4 of 8 seed and order runs (up to 246 cycles), always with the
-  RTT held in the receive parser.
+  buffer beats. When many answers arrive close together, their response buffer
+  bursts and completion entries keep all 16 writes outstanding for a whole
+  write latency, and later bursts wait for a write ID.
+- The AXI write channel therefore queues 16 bursts ahead of the write ID
+  table, beside the 8 held in the Data In path. A burst waiting for an ID no
+  longer stops the Data In intake, so the answers ahead of an RTT are taken
+  from the receive parser at link rate while their writes wait.
+- Data and response buffer bursts take AW ahead of completion entries, which
+  only wait in the completion writer. An entry passed over eight times takes
+  the next turn, so entries are never starved.
+- Without the burst queue, ``perf_write_latency_busy`` seed 3 out of order
+  held an RTT in the receive parser for 76 cycles (254 cycles in all) with 16
+  writes outstanding.
 
 Read data can still wait behind older reads that the memory returns first, and
 a segment waits for a packet that the transmit builder has already started.
