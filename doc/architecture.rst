@@ -1046,10 +1046,11 @@ out of order and seed 2 in order:
      - 172
      - 175
    * - ``perf_write_latency_busy``
-     - 174
+     - 171
      - 171
      - 175
 
-The shortest RTT takes 168 cycles in every test, and the engine's own part
-(RTT to the read's AR, plus the first R beat to the header) is at most 22
-cycles, in ``perf_write_latency_busy`` out of order.
+The shortest RTT takes 168 cycles in every test. We also run
+``perf_write_latency_busy`` at seeds 3 to 6 in both orders, where it measures
+171 to 174 cycles. Its engine part (RTT to the read's AR, plus the first R
+beat to the header) is at most 23 cycles, at seed 3 in order.

@@ -116,7 +116,7 @@ entries at odd alignment, out-of-order and in-order memory returns
 | --- | --- | --- | --- |
 | Receive ready low, 32 reads of 64 KiB, 32 KiB Data In | at most 5% | 0.04% at 1 queue with 4 tags and at 32 queues with 256 tags | `perf_read_q1`, `perf_read_q32` |
 | First Data Out beat after an RTT, 64 KiB write as 24, 32 and 8 KiB | memory latency + 24 (175 cycles) | 169 to 172 cycles at 1 queue, 171 to 172 at 32 queues | `perf_write_latency_q1`, `perf_write_latency_q32` |
-| The same with descriptor and response traffic on other queues | memory latency + 24 | 171 to 174 cycles, of which the engine's own part (RTT to the read's AR, plus the first R beat to the header) is at most 22 | `perf_write_latency_busy` |
+| The same with descriptor and response traffic on other queues | memory latency + 24 | 171 to 174 cycles at seeds 1 to 6 in both memory orders, of which the engine's own part (RTT to the read's AR, plus the first R beat to the header) is at most 23 | `perf_write_latency_busy` |
 | Data Out fill, 16 writes in flight | at least 90% | 99.93% to 99.96% at 1 queue (4 in flight), 99.96% to 100% at 32 queues | `perf_write_fill_q1`, `perf_write_fill_q32` |
 | Logical Unit Reset walk over 256 tags | within 300 cycles of the doorbell | request's first beat 264 cycles after the doorbell at 32 queues with 256 tags and at 1 queue with 4 tags, 264 with seven slots walking | `tm_lu_reset_other_lun`, `tm_walk_join` |
 
