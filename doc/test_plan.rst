@@ -101,6 +101,21 @@ Command path tests added later
        outcome of the late error (not sent, or zeros from the failing read
        with 0x20 then 0x24 logged), the commands ahead of the slow Query
        write, the second Query write and its Command behind it
+   * - ``query_write_early_answer``
+     - nine Query writes of 3,000 to 8,192 bytes over entries of 64 to 120
+       bytes at odd addresses (DOUT_SEG 8 KiB, transmit ready 50%), each
+       answered while its request is on the link: after the header, at the
+       middle or 16 beats before the end. The Query Response carries good
+       status, response 0x01 with underflow and a residual, or status 0x02
+       with a 20-byte data segment. A read and a write through short
+       entries and three other commands run alongside, then a command on
+       every tag at once
+     - the entry and response buffer against the model with error 0, the
+       request sent whole with the scatter bytes in order, no list or data
+       read of the Query write from its last beat on or after its entry
+       write, the entry after the last beat, the last read and the response
+       buffer write, every Query write tag used again, no error logged or
+       late packet counted, and the DMA busy assertions quiet
    * - ``counter_carry``
      - 700 late packets and 700 logged errors
      - LATE_COUNT, ERR_COUNT and ERR_LOST past two carries, oldest log

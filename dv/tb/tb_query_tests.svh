@@ -291,3 +291,247 @@
                   "escalation of a Query did not start at Target Reset");
     expect_log_empty("aborts and resets next to Query writes");
   endtask
+
+  // QUERY WRITE ANSWERED WHILE ITS DATA STREAMS
+  // The Query Response is put at the head of the device queue, so it waits
+  // for one packet at most. For the late landing the device goes quiet first,
+  // because a Data In ahead of the answer would carry it past the last beat.
+  typedef struct {
+    tb_cmd cmd;
+    bit [7:0] tag;
+    longint unsigned entry_at;
+  } early_query_t;
+
+  localparam int AnswerAfterHeader = 0;
+  localparam int AnswerMidSegment = 1;
+  localparam int AnswerNearEnd = 2;
+
+  function tb_upiu early_query_answer(tb_cmd cmd, bit [7:0] tag, int variant);
+    tb_upiu answer = tb_upiu::make(TypeQueryResponse, 8'h00, 8'h00, tag);
+    bit [7:0] payload[$];
+    answer.bytes[4] = cmd.desc.query_function;
+    answer.bytes[16] = 8'(cmd.serial);
+    case (variant)
+      1: begin
+        answer.bytes[1] = FlagUnderflow;
+        answer.set_response(8'h01);
+        answer.set_word1(rng.range(1, cmd.desc.expected_length));
+      end
+      2: begin
+        answer.set_status(8'h02);
+        for (int i = 0; i < 20; i++) payload.push_back(8'(cmd.serial * 3 + i));
+        answer.set_data(payload);
+      end
+      default: ;
+    endcase
+    return answer;
+  endfunction
+
+  function int find_tx_packet(int unsigned first, bit [7:0] kind);
+    for (int i = int'(first); i < g_perf_monitor.tx_packets.size(); i++)
+      if (g_perf_monitor.tx_packets[i].kind == kind) return i;
+    return -1;
+  endfunction
+
+  task query_write_early_answer();
+    localparam int unsigned Rounds = 9;
+    early_query_t queries[$];
+    int unsigned reused = 0;
+
+    g_cfg.watchdog_cycles = 4_000_000;
+    g_cfg.latency_jitter = 40;
+    g_cfg.tx_ready_percent = 50;
+    device.din_segment = 512;
+    check_reset_values();
+    set_limits(256, 8192, 4);
+    host.setup_cq(0, 64, 1'b0);
+    host.setup_sq(0, 0, 16);
+    host.setup_sq(1, 0, 300);
+    host.set_tm_cq(0);
+    host.enable();
+    host.start_service();
+    g_perf_monitor.log_axi = 1'b1;
+    g_perf_monitor.log_tx = 1'b1;
+    g_perf_monitor.log_rx = 1'b1;
+
+    for (int round = 0; round < int'(Rounds); round++) begin
+      early_query_t query;
+      early_query_round(round % 3, round / 3, query);
+      if (query.cmd != null) queries.push_back(query);
+    end
+
+    // Every tag handed out again
+    g_cfg.tx_ready_percent = 100;
+    fill_every_tag(1, 8'h08);
+    foreach (queries[i]) begin
+      bit seen = 1'b0;
+      foreach (g_perf_monitor.tx_packets[p]) begin
+        tb_perf_monitor::packet_t packet = g_perf_monitor.tx_packets[p];
+        if (packet.tag == queries[i].tag && packet.first_cycle > queries[i].entry_at
+            && (packet.kind == TypeCommand || packet.kind == TypeQueryRequest || packet.kind == TypeNopOut))
+          seen = 1'b1;
+      end
+      if (seen) reused++;
+      tb_log::check(seen, $sformatf("tag %0d of %s never carried a later request", queries[i].tag, queries[i].cmd.describe()));
+    end
+    tb_log::info($sformatf("query_write_early_answer: %0d of %0d Query write tags reused", reused, queries.size()));
+    finish_tm();
+  endtask
+
+  task early_query_round(int landing, int variant, output early_query_t result);
+    localparam int unsigned QuietBeats = 200;
+    localparam int unsigned NearEndBeats = 16;
+    int unsigned lengths[$];
+    int unsigned total = rng.range(3000, 8192);
+    int unsigned left = total;
+    int unsigned request_beats;
+    int unsigned trigger;
+    int unsigned first_packet = g_perf_monitor.tx_packets.size();
+    int unsigned first_rx = g_perf_monitor.rx_packets.size();
+    string where;
+    tb_cmd query;
+    tb_cmd others[$];
+    tb_upiu answer;
+    tb_dev_task task_state;
+    tb_perf_monitor::packet_t request;
+    int request_index = -1;
+    bit [7:0] tag;
+    int unsigned cycles = 0;
+    longint unsigned pushed_at = 0;
+    int unsigned pushed_beat = 0;
+    longint unsigned answer_at = 0;
+    int unsigned landed_beat = 0;
+    longint unsigned entry_at;
+    longint unsigned drained = 0;
+    longint unsigned response_done = 0;
+    int unsigned reads_after_answer = 0;
+    int unsigned late_reads = 0;
+    int unsigned after_entry = 0;
+
+    result.cmd = null;
+    while (left > 0) begin
+      int unsigned piece = rng.range(64, 120);
+      if (piece > left) piece = left;
+      lengths.push_back(piece);
+      left -= piece;
+    end
+    query = query_write(0, 8'h00, lengths);
+    query.manual = 1'b1;
+    request_beats = 4 + (total + 7) / 8;
+    case (landing)
+      AnswerAfterHeader: trigger = 4;
+      AnswerMidSegment: trigger = request_beats / 2;
+      default: trigger = request_beats - NearEndBeats;
+    endcase
+    where = $sformatf("query_write_early_answer: %0d-byte Query write over %0d entries, answer %0d", total, lengths.size(),
+                      variant);
+
+    // Commands on other tags around the Query write
+    others.push_back(host.read10(0, 8'h01, take_lba(3), 3, 40));
+    others.push_back(short_entry_command(0, DirWrite, 8'h03, 8192, 64, 120, 40));
+    foreach (others[i]) host.submit(others[i]);
+    host.submit(query);
+    others.push_back(short_entry_command(0, DirRead, 8'h02, 8192, 64, 120, 40));
+    others.push_back(host.write10(0, 8'h04, take_lba(2), 2, 40));
+    others.push_back(host.test_unit_ready(0, 8'h05, 32));
+    for (int i = 2; i < others.size(); i++) host.submit(others[i]);
+
+    // Answer at the chosen beat
+    while (answer_at == 0 && cycles < 400000) begin
+      @(negedge vif.clk);
+      cycles++;
+      if (request_index < 0) request_index = find_tx_packet(first_packet, TypeQueryRequest);
+      if (request_index < 0) continue;
+      request = g_perf_monitor.tx_packets[request_index];
+      tag = request.tag;
+      if (landing == AnswerNearEnd && request.beats + QuietBeats >= request_beats) device.silent = 1'b1;
+      if (pushed_at == 0 && request.last_cycle == 0 && request.beats >= trigger) begin
+        answer = early_query_answer(query, tag, variant);
+        query.answer = answer;
+        device.out_q.push_front(answer);
+        device.pushed++;
+        pushed_at = g_perf_monitor.cycle;
+        pushed_beat = request.beats;
+      end
+      if (pushed_at == 0 && request.last_cycle != 0) break;
+      for (int i = int'(first_rx); i < g_perf_monitor.rx_packets.size(); i++) begin
+        tb_perf_monitor::packet_t packet = g_perf_monitor.rx_packets[i];
+        if (pushed_at != 0 && packet.kind == TypeQueryResponse && packet.tag == tag && packet.last_cycle >= pushed_at) begin
+          answer_at = packet.last_cycle;
+          landed_beat = request.beats;
+        end
+      end
+    end
+    device.silent = 1'b0;
+    if (answer_at == 0) begin
+      tb_log::error($sformatf("%s: no answer sent at beat %0d (Query Request %0sseen)", where, trigger,
+                              request_index < 0 ? "not " : ""));
+      return;
+    end
+
+    // The device takes the request at its last beat, and its task is
+    // answered already.
+    task_state = null;
+    cycles = 0;
+    while (task_state == null && cycles < 100000) begin
+      @(negedge vif.clk);
+      cycles++;
+      task_state = device.find(query);
+    end
+    tb_log::check(task_state != null, $sformatf("%s: the Query Request never ended on the link", where));
+    if (task_state != null) begin
+      task_state.answer = answer;
+      task_state.answer_queued = 1'b1;
+      device.answered[int'(task_state.tag)] = task_state;
+      device.live.delete(int'(task_state.tag));
+      query.answer_delivered = 1'b1;
+      tb_log::check(task_state.tag == tag, $sformatf("%s: answered tag %0d, the device took the request on tag %0d", where, tag,
+                                                     task_state.tag));
+    end
+
+    wait_completed(query, 400000);
+    foreach (others[i]) wait_completed(others[i], 400000);
+    repeat (200) @(negedge vif.clk);
+
+    // The request still ends whole after the answer
+    request = g_perf_monitor.tx_packets[request_index];
+    tb_log::check(answer_at < request.last_cycle && landed_beat > 4 && landed_beat < request_beats,
+                  $sformatf("%s: answer taken at cycle %0d, beat %0d of the request, which ran from cycle %0d to %0d", where,
+                            answer_at, landed_beat, request.first_cycle, request.last_cycle));
+    tb_log::check(request.beats == request_beats && query.times_sent == 1 && query.data_out_bytes == total,
+                  $sformatf("%s: request of %0d beats carrying %0d bytes, sent %0d times, expected %0d beats", where,
+                            request.beats, query.data_out_bytes, query.times_sent, request_beats));
+
+    // Reads of the tag after the answer only serve the request on the link,
+    // and the entry waits for them and for the response buffer.
+    entry_at = entry_write_cycle(query);
+    tb_log::check(entry_at != 0, $sformatf("%s: entry write not found", where));
+    foreach (g_perf_monitor.ar_trace[i]) begin
+      tb_perf_monitor::access_t access = g_perf_monitor.ar_trace[i];
+      bit list = touches_list(query, access);
+      if (!list && !touches_data(query, access)) continue;
+      if (list && access.cycle > answer_at) reads_after_answer++;
+      if (access.cycle >= request.last_cycle) late_reads++;
+      if (entry_at != 0 && access.cycle >= entry_at) after_entry++;
+      if (access.done_cycle == 0) drained = 64'hFFFF_FFFF;
+      else if (access.done_cycle > drained) drained = access.done_cycle;
+    end
+    foreach (g_perf_monitor.aw_trace[i])
+      if (touches_response(query, g_perf_monitor.aw_trace[i]) && g_perf_monitor.aw_trace[i].cycle > answer_at
+          && g_perf_monitor.aw_trace[i].done_cycle > response_done)
+        response_done = g_perf_monitor.aw_trace[i].done_cycle;
+    tb_log::check(late_reads == 0, $sformatf("%s: %0d list or data reads started after the request's last beat", where, late_reads));
+    tb_log::check(after_entry == 0, $sformatf("%s: %0d list or data reads after the entry write", where, after_entry));
+    tb_log::check(entry_at > drained && entry_at > request.last_cycle,
+                  $sformatf("%s: entry written at cycle %0d, reads drained at %0d, last request beat at %0d", where, entry_at,
+                            drained, request.last_cycle));
+    tb_log::check(response_done != 0 && entry_at > response_done,
+                  $sformatf("%s: entry written at cycle %0d, response buffer acknowledged at %0d", where, entry_at, response_done));
+
+    tb_log::info($sformatf("%s: tag %0d, answer pushed at beat %0d and taken at beat %0d of %0d, %0d list reads after it, entry %0d cycles after the last beat",
+                           where, tag, pushed_beat, landed_beat, request_beats, reads_after_answer,
+                           longint'(entry_at) - longint'(request.last_cycle)));
+    result.cmd = query;
+    result.tag = tag;
+    result.entry_at = entry_at;
+  endtask

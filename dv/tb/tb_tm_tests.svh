@@ -64,6 +64,7 @@ class tb_tm_tests extends tb_tests;
       "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
+      "query_write_early_answer": query_write_early_answer();
       "tm_stress": tm_stress();
       "tm_abort_slow_list": tm_abort_slow_list();
       "tm_outcomes": tm_outcomes();
