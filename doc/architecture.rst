@@ -749,9 +749,13 @@ while busy is already up. Recovery waits for the grant anyway, so no retire
 decision changes.
 
 The local grant of a Query write is not counted by the receive parser, so the
-same refill can still raise busy for a Query write that is answered while its
-data is read (by device lost or a Target Reset). Such a tag cannot retire
-before its transmit entry is done, but the busy bit breaks the rule above.
+transmit builder keeps the Query's tag open from the park to its command done
+event, in one of two slots (one Query can stream while the next is parked).
+The DMA registers the open tags into a per-tag bit that is also ORed into
+busy. It rises a cycle after the park, long before the first read, and falls
+a cycle after the request's last beat, after which no read of its data
+starts. A Query Response that arrives while the data is still read
+(``query_write_early_answer``) therefore leaves busy up until the reads end.
 
 Timing
 ~~~~~~

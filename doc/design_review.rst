@@ -419,3 +419,14 @@ each fix was checked by the test that found it.
        (README known issues).
      - DMA unit bench ``dma_dout_answer``; ``busy_after_answer_a`` and
        ``list_after_answer_a`` in ``mo_dma``
+   * - T-5
+     - A Query write is answered by its Query Response while its data segment
+       is still read over short scatter entries. The local grant is not
+       counted by the receive parser, so a list refill raises the DMA busy
+       bit after the answer, as in T-4.
+     - moderate
+     - The transmit builder keeps each parked or streaming Query write's tag
+       open until its command done event, and the DMA ORs a registered copy
+       into busy.
+     - ``query_write_early_answer`` (failed before the fix);
+       ``busy_after_answer_a`` and ``list_after_answer_a``

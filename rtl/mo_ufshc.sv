@@ -107,6 +107,8 @@ module mo_ufshc
   logic                               qry_grant_valid;
   logic                               qry_grant_ready;
   grant_t                             qry_grant;
+  logic            [QryOpenSlots-1:0] qry_open;
+  tag_t            [QryOpenSlots-1:0] qry_open_tag;
   logic                               tx_answer_valid;
   answer_t                            tx_answer;
 
@@ -303,6 +305,8 @@ module mo_ufshc
       .qry_grant_valid_o(qry_grant_valid),
       .qry_grant_ready_i(qry_grant_ready),
       .qry_grant_o(qry_grant),
+      .qry_open_o(qry_open),
+      .qry_open_tag_o(qry_open_tag),
       .answer_valid_o(tx_answer_valid),
       .answer_ready_i(!rx_answer_valid),
       .answer_o(tx_answer),
@@ -394,6 +398,8 @@ module mo_ufshc
       .cpl_ack_err_o(cpl_ack_err),
       .answered_i(tag_answered),
       .grant_held_i(grant_held),
+      .qry_open_i(qry_open),
+      .qry_open_tag_i(qry_open_tag),
       .busy_o(dma_busy),
       .tag_err_valid_o(tag_err_valid[TagErrSrcDma]),
       .tag_err_o(tag_err[TagErrSrcDma]),

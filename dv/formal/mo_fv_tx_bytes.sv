@@ -100,6 +100,8 @@ module mo_fv_tx_bytes
       .qry_grant_valid_o (qry_grant_valid),
       .qry_grant_ready_i (qry_grant_ready_i),
       .qry_grant_o       (qry_grant),
+      .qry_open_o        (),
+      .qry_open_tag_o    (),
       .answer_valid_o    (answer_valid),
       .answer_ready_i    (answer_ready_i),
       .answer_o          (answer),

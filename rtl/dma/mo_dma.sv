@@ -63,6 +63,8 @@ module mo_dma
     input  logic     [NumTags-1:0] answered_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic     [NumTags-1:0] grant_held_i,
+    input  logic     [QryOpenSlots-1:0] qry_open_i,
+    input  tag_t     [QryOpenSlots-1:0] qry_open_tag_i,
     output logic     [NumTags-1:0] busy_o,
     output logic                   tag_err_valid_o,
     output tag_err_t               tag_err_o,
@@ -628,6 +630,25 @@ module mo_dma
     end
   end
 
+  // An open Query write holds its tag busy, because its data reads go on
+  // after an early answer as a started Data Out segment's do.
+  logic [NumTags-1:0] qry_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qry_busy_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        qry_busy_q[t] <= 1'b0;
+        for (int unsigned i = 0; i < QryOpenSlots; i++) begin
+          if (qry_open_i[i] && TagIdxWidth'(qry_open_tag_i[i]) == TagIdxWidth'(t)) begin
+            qry_busy_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // The registered allocation stands in for the list wait bit in the cycle
   // before the bit is set, so busy rises in the cycle after the handshake.
   // A held grant keeps the tag busy too, because a Data Out segment that has
@@ -638,7 +659,7 @@ module mo_dma
 
     assign alloc_wait = alloc_busy_valid_q && alloc_busy_tag_q == TagIdxWidth'(t);
     assign busy_o[t]  = (busy_q[t] != '0) || list_pending[t] || din_walk[t] || grant_held_i[t]
-                      || alloc_wait;
+                      || qry_busy_q[t] || alloc_wait;
   end
 
   // ASSERTIONS

@@ -63,6 +63,7 @@ package mo_pkg;
   localparam int unsigned LinkKeepWidth = LinkDataWidth / 8;
   localparam int unsigned CmdIdWidth = 16;
   localparam int unsigned DoutSegWidth = 17;
+  localparam int unsigned QryOpenSlots = 2;  // Query writes streaming or parked
 
   localparam int unsigned HeaderBytes = 32;
   localparam int unsigned HeaderBeats = HeaderBytes / (LinkDataWidth / 8);

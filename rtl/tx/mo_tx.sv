@@ -44,6 +44,8 @@ module mo_tx
     output logic   qry_grant_valid_o,
     input  logic   qry_grant_ready_i,
     output grant_t qry_grant_o,
+    output logic   [QryOpenSlots-1:0] qry_open_o,
+    output tag_t   [QryOpenSlots-1:0] qry_open_tag_o,
 
     // Local answer of a Query write whose data read failed before it was sent
     output logic    answer_valid_o,
@@ -318,6 +320,41 @@ module mo_tx
   assign qry_grant_valid_o = qry_grant_valid_q;
   assign qry_grant_o = qry_grant_q;
 
+  // OPEN QUERY WRITES
+  // A Query write's tag stays open from its park to its command done event, so
+  // the DMA keeps it busy while an early answer can still meet reads of its
+  // data. One Query can stream while the next is parked, so two slots suffice.
+  logic [QryOpenSlots-1:0] qry_open_q;
+  tag_t [QryOpenSlots-1:0] qry_open_tag_q;
+  logic                    qry_open_pick;  // slot that takes the next park
+
+  assign qry_open_pick = qry_open_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qry_open_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QryOpenSlots; i++) begin
+        if (park_take && qry_open_pick == 1'(i)) begin
+          qry_open_q[i] <= 1'b1;
+        end else if (cmd_done_valid_o && cmd_done_tag_o == qry_open_tag_q[i]) begin
+          qry_open_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < QryOpenSlots; i++) begin
+      if (park_take && qry_open_pick == 1'(i)) begin
+        qry_open_tag_q[i] <= ctx_head.tag;
+      end
+    end
+  end
+
+  assign qry_open_o = qry_open_q;
+  assign qry_open_tag_o = qry_open_tag_q;
+
   // QUERY RECORD CHECK
   // A Query write is a command until its first beat is offered, so its record
   // takes the same registered drop lookup as the head command.
@@ -577,6 +614,9 @@ module mo_tx
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
+
+  qry_open_room_a :
+  assert property (park_take |-> !(&qry_open_q));
 
   logic [DoutSegWidth-1:0] dout_beats_left_q;
 

@@ -121,6 +121,8 @@ module tb_dma;
       .cpl_ack_err_o      (cpl_ack_err),
       .answered_i         (answered),
       .grant_held_i       (grant_held),
+      .qry_open_i         ('0),
+      .qry_open_tag_i     ('0),
       .busy_o             (busy),
       .tag_err_valid_o    (tag_err_valid),
       .tag_err_o          (tag_err),

@@ -268,11 +268,6 @@ The same unit passed layout on the RTL before the wait bits were added.
 - `tm_timeout_raised` needs 16.8 million cycles, so it runs only in the
   simulator from `dv/tests/testlist_long` (in `make ci` through
   `make test-sim`), and the coverage figures do not include it.
-- A Query write answered by its own Query Response while its data segment
-  is still read raises the tag's DMA busy bit again at a list refill after
-  the answer, and the DMA assertions `busy_after_answer_a` and
-  `list_after_answer_a` fire in `query_write_early_answer` (seeds 1 and 2).
-  The entry, the request packet and the reads seen at the ports are correct.
 - With 8 scatter entries cached per tag, the 1.3 KiB list lookahead holds
   only for entries of about 333 bytes or more.
 - The Data In write buffer uses 128-bit rows in a one-read, one-write RAM
