@@ -418,18 +418,17 @@ module mo_dma_dout
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      err_q;
   logic                      emit;
-  logic [HoldCountWidth-1:0] emit_bytes;
   logic [HoldCountWidth-1:0] count_mid;
   logic [  AxiDataWidth-1:0] r1_mask;
   logic [   HoldBytes*8-1:0] r1_bits;
-  logic [  AxiDataWidth-1:0] emit_mask;
+  logic [   HoldBytes*8-1:0] hold_kept;
 
   // The emit decision for a cycle is made at the end of the cycle before, from
   // the next count and tail flag, because the hold count steers every shifter
   // below and has a wide fan-out.
   logic                      emit_last_q;
   logic                      emit_q;
-  logic [HoldCountWidth-1:0] emit_bytes_q;
+  logic [       LaneWidth:0] emit_bytes_q;
   logic [HoldCountWidth-1:0] count_mid_q;
   logic [HoldCountWidth-1:0] count_next;
   logic                      tail_next;
@@ -439,7 +438,6 @@ module mo_dma_dout
 
   assign emit_last = emit_last_q;
   assign emit = emit_q;
-  assign emit_bytes = emit_bytes_q;
   assign count_mid = count_mid_q;
 
   assign count_next = (emit || r1_valid_q)
@@ -458,7 +456,7 @@ module mo_dma_dout
     end else begin
       emit_last_q  <= last_next;
       emit_q       <= emit_next;
-      emit_bytes_q <= bytes_next;
+      emit_bytes_q <= (LaneWidth + 1)'(bytes_next);
       count_mid_q  <= count_next - bytes_next;
     end
   end
@@ -471,9 +469,12 @@ module mo_dma_dout
   end
 
   assign r1_bits   = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_data & r1_mask) : '0;
-  assign emit_mask = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
 
-  // Bytes above the count are kept at zero, so the new row can be ORed in.
+  // Bytes above the count are held at zero, which lets the new row be ORed in
+  // and lets every emit drop the whole low row. A short last emit leaves only
+  // zeros behind it, so no shift or mask waits on the emitted byte count.
+  assign hold_kept = emit ? {AxiDataWidth'(0), hold_q[HoldBytes*8-1:AxiDataWidth]} : hold_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q       <= '0;
@@ -482,7 +483,7 @@ module mo_dma_dout
       err_q        <= 1'b0;
     end else begin
       if (emit || r1_valid_q) begin
-        hold_q <= (hold_q >> {emit_bytes, 3'b000}) | (r1_bits << {count_mid, 3'b000});
+        hold_q <= hold_kept | (r1_bits << {count_mid[LaneWidth-1:0], 3'b000});
       end
       hold_count_q <= count_next;
       tail_q <= tail_next;
@@ -501,8 +502,8 @@ module mo_dma_dout
     end else begin
       out_valid_q <= emit;
       if (emit) begin
-        out_q.data   <= err_q ? '0 : (hold_q[AxiDataWidth-1:0] & emit_mask);
-        out_q.nbytes <= 5'(emit_bytes);
+        out_q.data   <= err_q ? '0 : hold_q[AxiDataWidth-1:0];
+        out_q.nbytes <= 5'(emit_bytes_q);
         out_q.last   <= emit_last;
         out_q.err    <= err_q;
       end
@@ -522,6 +523,13 @@ module mo_dma_dout
                    && count_mid_q == hold_count_q - emit_bytes_q);
   hold_range_a :
   assert property (32'(hold_count_q) < HoldBytes);
+  hold_clean_a :
+  assert property ((hold_q >> {hold_count_q, 3'b000}) == '0);
+  count_mid_range_a :
+  assert property (32'(count_mid_q) < AxiStrbWidth);
+  emit_size_a :
+  assert property (emit_q |-> HoldCountWidth'(emit_bytes_q)
+                              == (emit_last_q ? hold_count_q : HoldCountWidth'(AxiStrbWidth)));
   free_range_a :
   assert property (32'(free_rows_q) <= ReadBufRows);
   land_free_row_a :
