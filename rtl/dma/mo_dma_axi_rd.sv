@@ -213,6 +213,7 @@ module mo_dma_axi_rd
   // R STAGE
   logic                      ready_q;
   logic                      r_valid_q;
+  logic                      r_data_q;  // r_valid_q of a data read
   axi_r_t                    r_q;
   logic                      r_meta;
   logic   [MetaIdxWidth-1:0] r_meta_idx;
@@ -244,6 +245,16 @@ module mo_dma_axi_rd
 
   assign in_data_idx = DataIdxWidth'(r_i.id - AxiIdWidth'(MetaReadIds));
   assign in_data = r_valid_i && ready_q && (r_i.id >= AxiIdWidth'(MetaReadIds));
+
+  // The data beat valid is also decoded from the incoming ID, so the ID compare
+  // stays off the row flags on the Data Out side.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_data_q <= 1'b0;
+    end else begin
+      r_data_q <= in_data;
+    end
+  end
 
   always_comb begin
     in_base = '0;
@@ -309,7 +320,7 @@ module mo_dma_axi_rd
 
   // The first beat of a data read is shifted down to the chunk's first byte
   // before it is stored, which keeps the byte rotate off the Data Out packer.
-  assign data_beat_valid_o = r_valid_q && !r_meta;
+  assign data_beat_valid_o = r_data_q;
   assign data_beat_o.row = r_row_q;
   assign data_beat_o.data = r_q.data >> {r_lane_q, 3'b000};
   assign data_beat_o.err = r_err;
@@ -489,6 +500,8 @@ module mo_dma_axi_rd
   assert property (r_valid_q && r_meta |-> meta_busy_q[r_meta_idx] && !meta_report_q[r_meta_idx]);
   r_data_known_a :
   assert property (r_valid_q && !r_meta |-> data_busy_q[r_data_idx]);
+  r_data_a :
+  assert property (r_data_q == (r_valid_q && !r_meta));
   desc_beats_a :
   assert property (r_valid_q && r_meta && !meta_q[r_meta_idx].list
                    |-> r_q.last == (meta_beat_q[r_meta_idx] == 2'd3));

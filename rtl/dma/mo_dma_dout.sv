@@ -236,6 +236,8 @@ module mo_dma_dout
   // read channel, which saves the buffer write and read on the first beat of a read.
   logic                          land_hit;
   logic                          land_take;
+  logic                          land_clear_q;
+  read_row_t                     land_row_q;
 
   // ROW LOOKUP AHEAD
   // The flags of the row the pick waits for are looked up a cycle ahead, for each
@@ -368,17 +370,34 @@ module mo_dma_dout
     end
   end
 
+  // Every beat marks its row, even one the pick takes as it lands, and that
+  // mark is cleared a cycle later. This keeps the pick handshake off the row
+  // flags. The stale mark is never looked up, because the row belongs to no
+  // pick or queued plan until it has been freed and reserved again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_clear_q <= 1'b0;
+      land_row_q   <= '0;
+    end else begin
+      land_clear_q <= land_take;
+      land_row_q   <= rd_row_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
       row_err_q   <= '0;
     end else begin
+      if (data_beat_valid_i) begin
+        row_valid_q[data_beat_i.row] <= 1'b1;
+        row_err_q[data_beat_i.row]   <= data_beat_i.err;
+      end
       if (rd_req) begin
         row_valid_q[rd_row] <= 1'b0;
       end
-      if (data_beat_valid_i && !land_take) begin
-        row_valid_q[data_beat_i.row] <= 1'b1;
-        row_err_q[data_beat_i.row]   <= data_beat_i.err;
+      if (land_clear_q) begin
+        row_valid_q[land_row_q] <= 1'b0;
       end
     end
   end
@@ -406,7 +425,7 @@ module mo_dma_dout
   end
 
   always_ff @(posedge clk_i) begin
-    if (land_take) begin
+    if (data_beat_valid_i) begin
       r1_land_data_q <= data_beat_i.data;
     end
   end
@@ -534,6 +553,10 @@ module mo_dma_dout
   assert property (32'(free_rows_q) <= ReadBufRows);
   land_free_row_a :
   assert property (data_beat_valid_i |-> !row_valid_q[data_beat_i.row]);
+  land_clear_far_a :
+  assert property (land_clear_q |-> land_row_q != rd_row_q && land_row_q != step_row_q
+                   && (!plan_valid || plan_head.drop || land_row_q != plan_head.base)
+                   && (!data_beat_valid_i || data_beat_i.row != land_row_q));
   row_hit_a :
   assert property (cur_valid_q && !cur_q.drop |-> row_hit_q == row_valid_q[rd_row_q]);
   row_hit_err_a :
