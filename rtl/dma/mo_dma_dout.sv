@@ -236,6 +236,8 @@ module mo_dma_dout
   // read channel, which saves the buffer write and read on the first beat of a read.
   logic                          land_hit;
   logic                          land_take;
+  logic                          land_clear_q;
+  read_row_t                     land_row_q;
 
   // ROW LOOKUP AHEAD
   // The flags of the row the pick waits for are looked up a cycle ahead, for each
@@ -368,17 +370,34 @@ module mo_dma_dout
     end
   end
 
+  // Every beat marks its row, even one the pick takes as it lands, and that
+  // mark is cleared a cycle later. This keeps the pick handshake off the row
+  // flags. The stale mark is never looked up, because the row belongs to no
+  // pick or queued plan until it has been freed and reserved again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_clear_q <= 1'b0;
+      land_row_q   <= '0;
+    end else begin
+      land_clear_q <= land_take;
+      land_row_q   <= rd_row_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
       row_err_q   <= '0;
     end else begin
+      if (data_beat_valid_i) begin
+        row_valid_q[data_beat_i.row] <= 1'b1;
+        row_err_q[data_beat_i.row]   <= data_beat_i.err;
+      end
       if (rd_req) begin
         row_valid_q[rd_row] <= 1'b0;
       end
-      if (data_beat_valid_i && !land_take) begin
-        row_valid_q[data_beat_i.row] <= 1'b1;
-        row_err_q[data_beat_i.row]   <= data_beat_i.err;
+      if (land_clear_q) begin
+        row_valid_q[land_row_q] <= 1'b0;
       end
     end
   end
@@ -406,7 +425,7 @@ module mo_dma_dout
   end
 
   always_ff @(posedge clk_i) begin
-    if (land_take) begin
+    if (data_beat_valid_i) begin
       r1_land_data_q <= data_beat_i.data;
     end
   end
@@ -418,18 +437,17 @@ module mo_dma_dout
   logic [HoldCountWidth-1:0] hold_count_q;
   logic                      err_q;
   logic                      emit;
-  logic [HoldCountWidth-1:0] emit_bytes;
   logic [HoldCountWidth-1:0] count_mid;
   logic [  AxiDataWidth-1:0] r1_mask;
   logic [   HoldBytes*8-1:0] r1_bits;
-  logic [  AxiDataWidth-1:0] emit_mask;
+  logic [   HoldBytes*8-1:0] hold_kept;
 
   // The emit decision for a cycle is made at the end of the cycle before, from
   // the next count and tail flag, because the hold count steers every shifter
   // below and has a wide fan-out.
   logic                      emit_last_q;
   logic                      emit_q;
-  logic [HoldCountWidth-1:0] emit_bytes_q;
+  logic [       LaneWidth:0] emit_bytes_q;
   logic [HoldCountWidth-1:0] count_mid_q;
   logic [HoldCountWidth-1:0] count_next;
   logic                      tail_next;
@@ -439,7 +457,6 @@ module mo_dma_dout
 
   assign emit_last = emit_last_q;
   assign emit = emit_q;
-  assign emit_bytes = emit_bytes_q;
   assign count_mid = count_mid_q;
 
   assign count_next = (emit || r1_valid_q)
@@ -458,7 +475,7 @@ module mo_dma_dout
     end else begin
       emit_last_q  <= last_next;
       emit_q       <= emit_next;
-      emit_bytes_q <= bytes_next;
+      emit_bytes_q <= (LaneWidth + 1)'(bytes_next);
       count_mid_q  <= count_next - bytes_next;
     end
   end
@@ -471,9 +488,12 @@ module mo_dma_dout
   end
 
   assign r1_bits   = (r1_valid_q && !r1_zero_q) ? (HoldBytes * 8)'(r1_data & r1_mask) : '0;
-  assign emit_mask = AxiDataWidth'((129'd1 << {emit_bytes, 3'b000}) - 129'd1);
 
-  // Bytes above the count are kept at zero, so the new row can be ORed in.
+  // Bytes above the count are held at zero, which lets the new row be ORed in
+  // and lets every emit drop the whole low row. A short last emit leaves only
+  // zeros behind it, so no shift or mask waits on the emitted byte count.
+  assign hold_kept = emit ? {AxiDataWidth'(0), hold_q[HoldBytes*8-1:AxiDataWidth]} : hold_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q       <= '0;
@@ -482,7 +502,7 @@ module mo_dma_dout
       err_q        <= 1'b0;
     end else begin
       if (emit || r1_valid_q) begin
-        hold_q <= (hold_q >> {emit_bytes, 3'b000}) | (r1_bits << {count_mid, 3'b000});
+        hold_q <= hold_kept | (r1_bits << {count_mid[LaneWidth-1:0], 3'b000});
       end
       hold_count_q <= count_next;
       tail_q <= tail_next;
@@ -501,8 +521,8 @@ module mo_dma_dout
     end else begin
       out_valid_q <= emit;
       if (emit) begin
-        out_q.data   <= err_q ? '0 : (hold_q[AxiDataWidth-1:0] & emit_mask);
-        out_q.nbytes <= 5'(emit_bytes);
+        out_q.data   <= err_q ? '0 : hold_q[AxiDataWidth-1:0];
+        out_q.nbytes <= 5'(emit_bytes_q);
         out_q.last   <= emit_last;
         out_q.err    <= err_q;
       end
@@ -522,10 +542,21 @@ module mo_dma_dout
                    && count_mid_q == hold_count_q - emit_bytes_q);
   hold_range_a :
   assert property (32'(hold_count_q) < HoldBytes);
+  hold_clean_a :
+  assert property ((hold_q >> {hold_count_q, 3'b000}) == '0);
+  count_mid_range_a :
+  assert property (32'(count_mid_q) < AxiStrbWidth);
+  emit_size_a :
+  assert property (emit_q |-> HoldCountWidth'(emit_bytes_q)
+                              == (emit_last_q ? hold_count_q : HoldCountWidth'(AxiStrbWidth)));
   free_range_a :
   assert property (32'(free_rows_q) <= ReadBufRows);
   land_free_row_a :
   assert property (data_beat_valid_i |-> !row_valid_q[data_beat_i.row]);
+  land_clear_far_a :
+  assert property (land_clear_q |-> land_row_q != rd_row_q && land_row_q != step_row_q
+                   && (!plan_valid || plan_head.drop || land_row_q != plan_head.base)
+                   && (!data_beat_valid_i || data_beat_i.row != land_row_q));
   row_hit_a :
   assert property (cur_valid_q && !cur_q.drop |-> row_hit_q == row_valid_q[rd_row_q]);
   row_hit_err_a :
