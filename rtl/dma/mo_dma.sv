@@ -263,8 +263,17 @@ module mo_dma
   alloc_t                   alloc_dout_q;
   logic                     alloc_flag_valid_q;
   logic   [TagIdxWidth-1:0] alloc_flag_tag_q;
-  logic                     alloc_busy_valid_q;
-  logic   [TagIdxWidth-1:0] alloc_busy_tag_q;
+
+  // The busy copy of the allocation holds its tag as a high and a low one-hot
+  // half, with the valid bit in the high half, so each tag's busy term is one
+  // AND gate and no register bit fans out to every tag.
+  localparam int unsigned BusyLowWidth = (TagIdxWidth + 1) / 2;
+  localparam int unsigned BusyNumLow = 2 ** BusyLowWidth;
+  localparam int unsigned BusyNumHigh = (NumTags + BusyNumLow - 1) / BusyNumLow;
+
+  logic                     alloc_busy;
+  logic   [BusyNumHigh-1:0] alloc_busy_high_q;
+  logic   [ BusyNumLow-1:0] alloc_busy_low_q;
 
   // A command allocated while the device is lost is answered at once and never
   // sent, so its list is not read.
@@ -278,14 +287,25 @@ module mo_dma
       alloc_din_valid_q  <= 1'b0;
       alloc_dout_valid_q <= 1'b0;
       alloc_flag_valid_q <= 1'b0;
-      alloc_busy_valid_q <= 1'b0;
+      alloc_busy_high_q  <= '0;
     end else begin
       alloc_list_valid_q <= alloc_valid_i;
       alloc_din_valid_q  <= alloc_valid_i;
       alloc_dout_valid_q <= alloc_valid_i;
       alloc_flag_valid_q <= alloc_valid_i;
-      // Only an allocation whose list must be read holds the tag busy here.
-      alloc_busy_valid_q <= alloc_valid_i && alloc_list && !alloc_skip;
+      for (int unsigned i = 0; i < BusyNumHigh; i++) begin
+        alloc_busy_high_q[i] <= alloc_busy
+            && (32'(TagIdxWidth'(alloc_i.tag)) / BusyNumLow) == i;
+      end
+    end
+  end
+
+  // Only an allocation whose list must be read holds the tag busy here.
+  assign alloc_busy = alloc_valid_i && alloc_list && !alloc_skip;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < BusyNumLow; i++) begin
+      alloc_busy_low_q[i] <= (32'(TagIdxWidth'(alloc_i.tag)) % BusyNumLow) == i;
     end
   end
 
@@ -297,7 +317,6 @@ module mo_dma
       alloc_din_q       <= alloc_i;
       alloc_dout_q      <= alloc_i;
       alloc_flag_tag_q  <= TagIdxWidth'(alloc_i.tag);
-      alloc_busy_tag_q  <= TagIdxWidth'(alloc_i.tag);
     end
   end
 
@@ -636,7 +655,7 @@ module mo_dma
   for (genvar t = 0; t < NumTags; t++) begin : gen_busy
     logic alloc_wait;
 
-    assign alloc_wait = alloc_busy_valid_q && alloc_busy_tag_q == TagIdxWidth'(t);
+    assign alloc_wait = alloc_busy_high_q[t/BusyNumLow] && alloc_busy_low_q[t%BusyNumLow];
     assign busy_o[t]  = (busy_q[t] != '0) || list_pending[t] || din_walk[t] || grant_held_i[t]
                       || alloc_wait;
   end
@@ -661,6 +680,8 @@ module mo_dma
   ));
   alloc_stage_a :
   assert property (alloc_valid_i |-> alloc_ready_o);
+  alloc_busy_hot_a :
+  assert property ($onehot0(alloc_busy_high_q));
 
   // ANSWERED TAGS
   // Once an answered tag has shown busy low, no list read may start for it. The

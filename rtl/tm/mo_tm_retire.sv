@@ -87,7 +87,9 @@ module mo_tm_retire
     assign group_ready = ready_pad[g*GroupSize+:GroupSize];
     assign masked = group_ready & mask_q;
     assign masked_any = masked != '0;
-    assign picked = fire && top_grant[g];
+    // The grant is one-hot, so this group's own ready check stands in for the
+    // OR over all groups in fire and keeps that OR and its fan-out off the masks.
+    assign picked = top_grant[g] && cand_ok[g] && take_i;
 
     // Masked and plain searches run side by side, and the select comes last,
     // to keep the late ready inputs off a chain of two searches.
@@ -151,6 +153,8 @@ module mo_tm_retire
     assert property (@(posedge clk_i) disable iff (!rst_ni) cand_above_q[g] == below_any(
         cand_hot_q[g]
     ));
+    picked_fire_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) picked == (fire && top_grant[g]));
 `endif
 
     for (genvar i = 0; i < GroupSize; i++) begin : gen_slot

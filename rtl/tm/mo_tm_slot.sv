@@ -103,16 +103,20 @@ module mo_tm_slot
 
   // SEQUENCE NUMBERS
   // The next number is the lowest free one above the current number, else the
-  // lowest free one, so no rotate or adder sits on the path. The result is
-  // registered and is one cycle old at a doorbell. A number is only taken by
-  // the slot's own timeout, and the slot stays busy for at least two cycles
-  // after it. A number freed by a late answer in the cycle before the doorbell
-  // is missed by the search, so it is compared against the search result and
-  // taken instead when it comes first after the current number.
+  // lowest free one, so no rotate or adder sits on the path. The numbers above
+  // the current one are kept in a register a cycle behind it, and the search
+  // result is registered too. The current number changes only at an accept,
+  // and the slot stays busy for at least two cycles after it, so both are up
+  // to date at the next doorbell. A number is only taken by the slot's own
+  // timeout, which also keeps the slot busy for two cycles. A number freed by
+  // a late answer in the cycle before the doorbell is missed by the search, so
+  // it is compared against the search result and taken instead when it comes
+  // first after the current number.
   tm_seq_t                   next_seq;
   tm_seq_t                   next_seq_q;
   logic                      none_free_q;
   logic         [NumSeq-1:0] above;
+  logic         [NumSeq-1:0] above_q;
   logic         [NumSeq-1:0] free_bits;
   tm_seq_t                   first_above;
   tm_seq_t                   first_any;
@@ -133,15 +137,17 @@ module mo_tm_slot
   assign late_first    = late_q && late_distance < next_distance;
 
   assign free_bits   = ~timed_out_q;
-  assign first_above = lowest_index(free_bits & above);
+  assign first_above = lowest_index(free_bits & above_q);
   assign first_any   = lowest_index(free_bits);
-  assign next_seq    = ((free_bits & above) != '0) ? first_above : first_any;
+  assign next_seq    = ((free_bits & above_q) != '0) ? first_above : first_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      above_q     <= '0;
       next_seq_q  <= '0;
       none_free_q <= 1'b0;
     end else begin
+      above_q     <= above;
       next_seq_q  <= next_seq;
       none_free_q <= &timed_out_q;
     end
@@ -404,6 +410,8 @@ module mo_tm_slot
   assert property (result_o |-> state_q == SlotPost);
   seq_fresh_a :
   assert property (req_valid_o |-> !timed_out_q[seq_q]);
+  above_idle_a :
+  assert property (state_q == SlotIdle |-> above_q == above);
   busy_after_doorbell_a :
   assert property (accept |=> status_o.busy);
   lap_in_walk_a :
