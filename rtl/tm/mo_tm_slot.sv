@@ -165,6 +165,12 @@ module mo_tm_slot
   assign resp_match = resp_valid_i && state_q == SlotWait && resp_i.seq == seq_q;
   assign expire = state_q == SlotWait && tick_i && ticks_q >= {1'b0, tm_timeout_i};
 
+  // The timeout decision is also formed on its own for the number mark, which
+  // keeps the walk's lap signal out of that mark's logic.
+  logic timeout_now;
+
+  assign timeout_now = state_q == SlotWait && !resp_match && !lose_i && expire;
+
   always_comb begin
     state_d        = state_q;
     decide         = 1'b0;
@@ -254,7 +260,7 @@ module mo_tm_slot
     end else begin
       state_q   <= state_d;
       result_q  <= decide;
-      timeout_q <= decide && decide_outcome == TmOutTimedOut;
+      timeout_q <= timeout_now;
 
       if (accept) begin
         req_q          <= req_i;
@@ -294,7 +300,7 @@ module mo_tm_slot
       if (resp_valid_i && !resp_match) begin
         timed_out_q[resp_i.seq] <= 1'b0;
       end
-      if (decide && decide_outcome == TmOutTimedOut) begin
+      if (timeout_now) begin
         timed_out_q[seq_q] <= 1'b1;
       end
       if (clear_held_i && state_q == SlotIdle) begin
@@ -410,6 +416,8 @@ module mo_tm_slot
   assert property (result_o |-> state_q == SlotPost);
   seq_fresh_a :
   assert property (req_valid_o |-> !timed_out_q[seq_q]);
+  timeout_now_a :
+  assert property (timeout_now == (decide && decide_outcome == TmOutTimedOut));
   above_idle_a :
   assert property (state_q == SlotIdle |-> above_q == above);
   busy_after_doorbell_a :

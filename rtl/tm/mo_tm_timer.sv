@@ -51,13 +51,16 @@ module mo_tm_timer
 
   // The oldest stamp that has not timed out yet is now_q - cmd_timeout_i - 1,
   // made a cycle ahead from the next value of now_q, which is kept ready in
-  // now_plus_q so that one adder sits in front of the limit. A change of the
-  // timeout reaches it a cycle late.
+  // now_plus_q. Both sums are formed from registers and the tick picks one
+  // after the adders, so the tick's fan-out stays off the carry chain. A
+  // change of the timeout reaches the limit a cycle late.
   stamp_t now_plus_q;
-  stamp_t now_next;
+  stamp_t limit_stay;
+  stamp_t limit_step;
   stamp_t limit_q;
 
-  assign now_next = tick_q ? now_plus_q : now_q;
+  assign limit_stay = now_q + ~{1'b0, cmd_timeout_i};
+  assign limit_step = now_plus_q + ~{1'b0, cmd_timeout_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,7 +70,7 @@ module mo_tm_timer
       if (tick_q) begin
         now_plus_q <= now_plus_q + 16'd1;
       end
-      limit_q <= now_next + ~{1'b0, cmd_timeout_i};
+      limit_q <= tick_q ? limit_step : limit_stay;
     end
   end
 
