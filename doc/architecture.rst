@@ -291,6 +291,12 @@ builder holds no command entry for it, and no task management slot has it in
 scope. The pick sets the retiring flag, and the free clears it along with
 live.
 
+Recovery reads a copy of the DMA busy bits that is one cycle old, so a tag
+retires one cycle after its busy bit falls. The copy is safe because busy
+rises only for a tag that is not ready. That tag is either unanswered, or a
+Query write whose transmit entry is still pending (see the DMA section on
+answered tags).
+
 Recovery
 --------
 
@@ -362,9 +368,12 @@ and own-tag decodes off the transmit builder's command pick.
 
 The next sequence number is the lowest free number above the current one, or
 else the lowest free number. Both searches are prefix ORs over the 32 bits of
-the free set, with no rotate and no adder, and the choice is registered. It is
-one cycle old at a doorbell, which is safe because a number is only taken by
-the slot's own timeout and the slot is busy for at least two cycles after it.
+the free set, with no rotate and no adder, and the choice is registered. The
+set of numbers above the current one is a register too, one cycle behind the
+current number. The choice is one cycle old at a doorbell and the set two.
+This is safe because the current number changes only at an accept, a number
+is only taken by the slot's own timeout, and the slot is busy for at least
+two cycles after either.
 A number freed by a late answer in the cycle before a doorbell is missed by
 the search, so it is compared with the search result and taken when it comes
 first after the current number.
@@ -405,7 +414,9 @@ position is a one-hot ring, and the read and report stages sit one and two
 places behind it, so every tag checks its own restart and stop bits and no
 per-tag register waits on a 256-way select. The compare stage subtracts the
 stamp from the count and from a limit (the count less CMD_TIMEOUT + 1, made a
-cycle ahead), and only the top bits of the two differences are read. A
+cycle ahead), and only the top bits of the two differences are read. The
+limit is summed from the count and from the count plus one side by side, and
+the tick picks one of the two sums. A
 restart while the old stamp is still in the sweeper cancels that read. A
 reallocated tag needs no cancel of its own, because a tag is stopped while it
 is not live, and leaving the allocation out of the cancel keeps the
@@ -440,9 +451,12 @@ second stage an arbiter over the groups' registered candidates picks one, and
 the pick is made only if that candidate is still ready in the same cycle. A
 candidate that has left the ready set costs one cycle, and its group offers a
 fresh one in the next. The group mask moves past a candidate only when it is
-picked and is loaded from the registered copy. The DMA busy and grant held
-inputs arrive late in the cycle, so they reach only the candidate registers
-and the final check.
+picked and is loaded from the registered copy. The grant held input arrives
+late in the cycle, so it reaches only the candidate registers and the final
+check. The DMA busy bits are registered in recovery first (see the retire
+rule). Each group takes its own pick from its grant and its own ready check,
+because the grant is one-hot, so the OR of all groups' checks drives only the
+arbiter's pointer.
 
 Each group searches its masked and its plain ready bits side by side and
 selects between the two results last. The candidate is registered one-hot
@@ -514,9 +528,10 @@ checked against the rule across wraps, timeouts and late answers. The
 top-level task management tests are listed in the test plan.
 
 Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
-slow corner gives 113,000 cells. Every path between registers meets the clock,
-with 127 ps to spare at worst. These input paths still fail, 128 endpoints in
-all:
+slow corner gives 119,000 cells. Every path between registers has at least
+166 ps to spare. The deepest of them run from the live flags to the escalation
+picker's candidates, through 23 logic levels. Against the port budget of 30%
+of the period, these input paths have less than 150 ps:
 
 .. list-table::
    :header-rows: 1
@@ -525,24 +540,23 @@ all:
      - To
      - Endpoints
      - Worst slack
-   * - ``alloc_i`` (tag)
-     - ``error_q``, ``source_q`` and ``answered_q`` of the tag
-     - 107
-     - -126 ps
-   * - ``tag_err_i``
-     - ``error_q``
-     - 20
-     - -24 ps
-   * - ``dma_busy_i``
+   * - ``grant_held_i``
      - retire picker candidate registers
-     - 1
-     - -27 ps
+     - 146
+     - -82.4 ps
+   * - ``glb_cfg_i`` (TICK)
+     - timer prescaler
+     - 10
+     - 129.3 ps
 
-The allocation path is the compare of the tag against every tag number, whose
-fanout costs more than its logic. The retire path runs from the late busy
-inputs through the ready AND, the 16-way search of a group and the cancel of
-a candidate equal to the pick. The worst slack moves by tens of picoseconds
-between runs as the rest of the unit changes.
+The grant held path is the one the DMA busy bits took before they were
+registered. It runs through the ready AND, the 16-way search of a group and
+the cancel of a candidate equal to the pick, which synthesis built here as a
+chain of 10 AND gates. In the run before the busy register it had more than
+84 ps to spare, so its slack moves by over 150 ps between runs as the rest of
+the unit changes. Inside the engine the grant held bits are a zero check of
+the receive parser's grant counts, and these paths have no port budget to
+meet.
 
 Query write data
 ----------------
@@ -682,7 +696,9 @@ checked the first events of a tag against that cycle:
 - The list wait bit is set a cycle later than before. In that cycle the
   registered allocation holds the busy bit itself, so busy still rises in the
   cycle after the handshake, and a device lost verdict right after the
-  allocation finds it up.
+  allocation finds it up. The busy copy holds the tag decoded into two
+  one-hot halves of 16 bits, with the valid bit in the upper half, so each
+  tag's busy bit needs a single AND gate and no copy bit drives all 256 tags.
 
 The allocation queue of the list prefetch offers ready only while it has room
 for the registered allocation and one more, so the allocator is never told
