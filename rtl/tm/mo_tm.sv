@@ -169,7 +169,6 @@ module mo_tm
     err_code_e error;
   } retire_field_t;
 
-  logic          [NumTags-1:0] dma_busy_q;
   logic          [NumTags-1:0] ready;
   retire_field_t               fields         [NumTags];
   logic          [NumTags-1:0] pick_onehot;
@@ -478,9 +477,6 @@ module mo_tm
     assert property (@(posedge clk_i) disable iff (!rst_ni) expired_q[t] |-> live_q[t]);
     intake_apart_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(alloc_err_hit && free_hit));
-    busy_rise_unready_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     dma_busy_i[t] && !dma_busy_q[t] |-> !ready[t]);
 `endif
   end
 
@@ -826,19 +822,7 @@ module mo_tm
   assign err_o = err_q;
 
   // RETIRE PICKER
-  // The DMA busy bits are registered before the picker reads them. A copy one
-  // cycle old is safe because the DMA raises busy only for an unanswered tag,
-  // or for a Query write whose transmit entry is still pending, and neither is
-  // ready. A falling busy bit delays the retire by one cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dma_busy_q <= '0;
-    end else begin
-      dma_busy_q <= dma_busy_i;
-    end
-  end
-
-  assign ready = live_q & answered_q & ~retiring_q & ~cmd_pending_q & ~dma_busy_q
+  assign ready = live_q & answered_q & ~retiring_q & ~cmd_pending_q & ~dma_busy_i
       & ~grant_held_i & ~scoped;
 
   for (genvar t = 0; t < NumTags; t++) begin : gen_field
@@ -904,8 +888,6 @@ module mo_tm
   assert property (pick |-> !retiring_q[pick_idx]);
   pick_ready_a :
   assert property (pick |-> ready[pick_idx]);
-  pick_not_busy_a :
-  assert property (pick |-> !dma_busy_i[pick_idx]);
   free_retiring_a :
   assert property (free_valid_i |-> retiring_q[tag_idx_t'(free_tag_i)]);
   retire_stable_a :
