@@ -291,12 +291,6 @@ builder holds no command entry for it, and no task management slot has it in
 scope. The pick sets the retiring flag, and the free clears it along with
 live.
 
-Recovery reads a copy of the DMA busy bits that is one cycle old, so a tag
-retires one cycle after its busy bit falls. The copy is safe because busy
-rises only for a tag that is not ready. That tag is either unanswered, or a
-Query write whose transmit entry is still pending (see the DMA section on
-answered tags).
-
 Recovery
 --------
 
@@ -451,12 +445,16 @@ second stage an arbiter over the groups' registered candidates picks one, and
 the pick is made only if that candidate is still ready in the same cycle. A
 candidate that has left the ready set costs one cycle, and its group offers a
 fresh one in the next. The group mask moves past a candidate only when it is
-picked and is loaded from the registered copy. The grant held input arrives
-late in the cycle, so it reaches only the candidate registers and the final
-check. The DMA busy bits are registered in recovery first (see the retire
-rule). Each group takes its own pick from its grant and its own ready check,
-because the grant is one-hot, so the OR of all groups' checks drives only the
-arbiter's pointer.
+picked and is loaded from the registered copy. The DMA busy and grant held
+inputs arrive late in the cycle, so they reach only the candidate registers
+and the final check. Each group takes its own pick from its grant and its own
+ready check, because the grant is one-hot, so the OR of all groups' checks
+drives only the arbiter's pointer.
+
+We tried a copy of the busy bits one cycle old at the picker. It is safe,
+because busy never rises for a ready tag, but a tag then retires one cycle
+after its busy bit falls, and the retire proof found a tag waiting past its
+9-cycle bound. The picker reads the busy bits in the cycle they change.
 
 Each group searches its masked and its plain ready bits side by side and
 selects between the two results last. The candidate is registered one-hot
@@ -528,10 +526,12 @@ checked against the rule across wraps, timeouts and late answers. The
 top-level task management tests are listed in the test plan.
 
 Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
-slow corner gives 119,000 cells. Every path between registers has at least
-166 ps to spare. The deepest of them run from the live flags to the escalation
-picker's candidates, through 23 logic levels. Against the port budget of 30%
-of the period, these input paths have less than 150 ps:
+slow corner gives 120,000 cells. Every path between registers has at least
+162 ps to spare. The deepest are the timer limit sums (30 logic levels,
+184 ps), which synthesis builds as ripple adders while they have room, and
+the retire picker's candidates from the live and answered flags (25 levels,
+162 ps). Against the port budget of 30% of the period, these input paths have
+less than 150 ps:
 
 .. list-table::
    :header-rows: 1
@@ -540,23 +540,26 @@ of the period, these input paths have less than 150 ps:
      - To
      - Endpoints
      - Worst slack
-   * - ``grant_held_i``
+   * - ``dma_busy_i``
      - retire picker candidate registers
-     - 146
-     - -82.4 ps
+     - 194
+     - -69.5 ps
+   * - ``glb_cfg_i`` (CMD_TIMEOUT)
+     - timer limit
+     - 3
+     - 71.1 ps
    * - ``glb_cfg_i`` (TICK)
-     - timer prescaler
-     - 10
-     - 129.3 ps
+     - timer prescaler and tick
+     - 3
+     - 129.1 ps
 
-The grant held path is the one the DMA busy bits took before they were
-registered. It runs through the ready AND, the 16-way search of a group and
-the cancel of a candidate equal to the pick, which synthesis built here as a
-chain of 10 AND gates. In the run before the busy register it had more than
-84 ps to spare, so its slack moves by over 150 ps between runs as the rest of
-the unit changes. Inside the engine the grant held bits are a zero check of
-the receive parser's grant counts, and these paths have no port budget to
-meet.
+The busy path runs through the ready AND, the 16-way search of a group and
+the cancel of a candidate equal to the pick, and synthesis builds the search
+as a chain of up to 10 AND gates. Its worst slack was 9.9 ps, 42.3 ps and
+-69.5 ps in three runs of nearly the same RTL, and the grant held input
+reached -82.4 ps on the same path in a fourth. Inside the engine the busy bits
+come from the DMA's registers through one OR gate, and these paths have no
+port budget to meet.
 
 Query write data
 ----------------
