@@ -558,8 +558,8 @@ the cancel of a candidate equal to the pick, and synthesis builds the search
 as a chain of up to 10 AND gates. Its worst slack was 9.9 ps, 42.3 ps and
 -69.5 ps in three runs of nearly the same RTL, and the grant held input
 reached -82.4 ps on the same path in a fourth. Inside the engine the busy bits
-come from the DMA's registers through one OR gate, and these paths have no
-port budget to meet.
+are formed from registers of the DMA and the receive parser in a few gates,
+and these paths have no port budget to meet.
 
 Query write data
 ----------------
