@@ -362,9 +362,12 @@ and own-tag decodes off the transmit builder's command pick.
 
 The next sequence number is the lowest free number above the current one, or
 else the lowest free number. Both searches are prefix ORs over the 32 bits of
-the free set, with no rotate and no adder, and the choice is registered. It is
-one cycle old at a doorbell, which is safe because a number is only taken by
-the slot's own timeout and the slot is busy for at least two cycles after it.
+the free set, with no rotate and no adder, and the choice is registered. The
+set of numbers above the current one is a register too, one cycle behind the
+current number. The choice is one cycle old at a doorbell and the set two.
+This is safe because the current number changes only at an accept, a number
+is only taken by the slot's own timeout, and the slot is busy for at least
+two cycles after either.
 A number freed by a late answer in the cycle before a doorbell is missed by
 the search, so it is compared with the search result and taken when it comes
 first after the current number.
@@ -405,7 +408,9 @@ position is a one-hot ring, and the read and report stages sit one and two
 places behind it, so every tag checks its own restart and stop bits and no
 per-tag register waits on a 256-way select. The compare stage subtracts the
 stamp from the count and from a limit (the count less CMD_TIMEOUT + 1, made a
-cycle ahead), and only the top bits of the two differences are read. A
+cycle ahead), and only the top bits of the two differences are read. The
+limit is summed from the count and from the count plus one side by side, and
+the tick picks one of the two sums. A
 restart while the old stamp is still in the sweeper cancels that read. A
 reallocated tag needs no cancel of its own, because a tag is stopped while it
 is not live, and leaving the allocation out of the cancel keeps the
@@ -442,7 +447,14 @@ candidate that has left the ready set costs one cycle, and its group offers a
 fresh one in the next. The group mask moves past a candidate only when it is
 picked and is loaded from the registered copy. The DMA busy and grant held
 inputs arrive late in the cycle, so they reach only the candidate registers
-and the final check.
+and the final check. Each group takes its own pick from its grant and its own
+ready check, because the grant is one-hot, so the OR of all groups' checks
+drives only the arbiter's pointer.
+
+We tried a copy of the busy bits one cycle old at the picker. It is safe,
+because busy never rises for a ready tag, but a tag then retires one cycle
+after its busy bit falls, and the retire proof found a tag waiting past its
+9-cycle bound. The picker reads the busy bits in the cycle they change.
 
 Each group searches its masked and its plain ready bits side by side and
 selects between the two results last. The candidate is registered one-hot
@@ -514,9 +526,12 @@ checked against the rule across wraps, timeouts and late answers. The
 top-level task management tests are listed in the test plan.
 
 Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
-slow corner gives 113,000 cells. Every path between registers meets the clock,
-with 127 ps to spare at worst. These input paths still fail, 128 endpoints in
-all:
+slow corner gives 120,000 cells. Every path between registers has at least
+162 ps to spare. The deepest are the timer limit sums (30 logic levels,
+184 ps), which synthesis builds as ripple adders while they have room, and
+the retire picker's candidates from the live and answered flags (25 levels,
+162 ps). Against the port budget of 30% of the period, these input paths have
+less than 150 ps:
 
 .. list-table::
    :header-rows: 1
@@ -525,24 +540,26 @@ all:
      - To
      - Endpoints
      - Worst slack
-   * - ``alloc_i`` (tag)
-     - ``error_q``, ``source_q`` and ``answered_q`` of the tag
-     - 107
-     - -126 ps
-   * - ``tag_err_i``
-     - ``error_q``
-     - 20
-     - -24 ps
    * - ``dma_busy_i``
      - retire picker candidate registers
-     - 1
-     - -27 ps
+     - 194
+     - -69.5 ps
+   * - ``glb_cfg_i`` (CMD_TIMEOUT)
+     - timer limit
+     - 3
+     - 71.1 ps
+   * - ``glb_cfg_i`` (TICK)
+     - timer prescaler and tick
+     - 3
+     - 129.1 ps
 
-The allocation path is the compare of the tag against every tag number, whose
-fanout costs more than its logic. The retire path runs from the late busy
-inputs through the ready AND, the 16-way search of a group and the cancel of
-a candidate equal to the pick. The worst slack moves by tens of picoseconds
-between runs as the rest of the unit changes.
+The busy path runs through the ready AND, the 16-way search of a group and
+the cancel of a candidate equal to the pick, and synthesis builds the search
+as a chain of up to 10 AND gates. Its worst slack was 9.9 ps, 42.3 ps and
+-69.5 ps in three runs of nearly the same RTL, and the grant held input
+reached -82.4 ps on the same path in a fourth. Inside the engine the busy bits
+are formed from registers of the DMA and the receive parser in a few gates,
+and these paths have no port budget to meet.
 
 Query write data
 ----------------
@@ -682,7 +699,9 @@ checked the first events of a tag against that cycle:
 - The list wait bit is set a cycle later than before. In that cycle the
   registered allocation holds the busy bit itself, so busy still rises in the
   cycle after the handshake, and a device lost verdict right after the
-  allocation finds it up.
+  allocation finds it up. The busy copy holds the tag decoded into two
+  one-hot halves of 16 bits, with the valid bit in the upper half, so each
+  tag's busy bit needs a single AND gate and no copy bit drives all 256 tags.
 
 The allocation queue of the list prefetch offers ready only while it has room
 for the registered allocation and one more, so the allocator is never told

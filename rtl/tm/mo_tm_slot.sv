@@ -103,16 +103,20 @@ module mo_tm_slot
 
   // SEQUENCE NUMBERS
   // The next number is the lowest free one above the current number, else the
-  // lowest free one, so no rotate or adder sits on the path. The result is
-  // registered and is one cycle old at a doorbell. A number is only taken by
-  // the slot's own timeout, and the slot stays busy for at least two cycles
-  // after it. A number freed by a late answer in the cycle before the doorbell
-  // is missed by the search, so it is compared against the search result and
-  // taken instead when it comes first after the current number.
+  // lowest free one, so no rotate or adder sits on the path. The numbers above
+  // the current one are kept in a register a cycle behind it, and the search
+  // result is registered too. The current number changes only at an accept,
+  // and the slot stays busy for at least two cycles after it, so both are up
+  // to date at the next doorbell. A number is only taken by the slot's own
+  // timeout, which also keeps the slot busy for two cycles. A number freed by
+  // a late answer in the cycle before the doorbell is missed by the search, so
+  // it is compared against the search result and taken instead when it comes
+  // first after the current number.
   tm_seq_t                   next_seq;
   tm_seq_t                   next_seq_q;
   logic                      none_free_q;
   logic         [NumSeq-1:0] above;
+  logic         [NumSeq-1:0] above_q;
   logic         [NumSeq-1:0] free_bits;
   tm_seq_t                   first_above;
   tm_seq_t                   first_any;
@@ -133,15 +137,17 @@ module mo_tm_slot
   assign late_first    = late_q && late_distance < next_distance;
 
   assign free_bits   = ~timed_out_q;
-  assign first_above = lowest_index(free_bits & above);
+  assign first_above = lowest_index(free_bits & above_q);
   assign first_any   = lowest_index(free_bits);
-  assign next_seq    = ((free_bits & above) != '0) ? first_above : first_any;
+  assign next_seq    = ((free_bits & above_q) != '0) ? first_above : first_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      above_q     <= '0;
       next_seq_q  <= '0;
       none_free_q <= 1'b0;
     end else begin
+      above_q     <= above;
       next_seq_q  <= next_seq;
       none_free_q <= &timed_out_q;
     end
@@ -158,6 +164,12 @@ module mo_tm_slot
   assign accept = doorbell_i && state_q == SlotIdle && (fatal_i || !none_free_q);
   assign resp_match = resp_valid_i && state_q == SlotWait && resp_i.seq == seq_q;
   assign expire = state_q == SlotWait && tick_i && ticks_q >= {1'b0, tm_timeout_i};
+
+  // The timeout decision is also formed on its own for the number mark, which
+  // keeps the walk's lap signal out of that mark's logic.
+  logic timeout_now;
+
+  assign timeout_now = state_q == SlotWait && !resp_match && !lose_i && expire;
 
   always_comb begin
     state_d        = state_q;
@@ -248,7 +260,7 @@ module mo_tm_slot
     end else begin
       state_q   <= state_d;
       result_q  <= decide;
-      timeout_q <= decide && decide_outcome == TmOutTimedOut;
+      timeout_q <= timeout_now;
 
       if (accept) begin
         req_q          <= req_i;
@@ -288,7 +300,7 @@ module mo_tm_slot
       if (resp_valid_i && !resp_match) begin
         timed_out_q[resp_i.seq] <= 1'b0;
       end
-      if (decide && decide_outcome == TmOutTimedOut) begin
+      if (timeout_now) begin
         timed_out_q[seq_q] <= 1'b1;
       end
       if (clear_held_i && state_q == SlotIdle) begin
@@ -404,6 +416,10 @@ module mo_tm_slot
   assert property (result_o |-> state_q == SlotPost);
   seq_fresh_a :
   assert property (req_valid_o |-> !timed_out_q[seq_q]);
+  timeout_now_a :
+  assert property (timeout_now == (decide && decide_outcome == TmOutTimedOut));
+  above_idle_a :
+  assert property (state_q == SlotIdle |-> above_q == above);
   busy_after_doorbell_a :
   assert property (accept |=> status_o.busy);
   lap_in_walk_a :
