@@ -533,7 +533,8 @@ module mo_tx
   // LINK OUTPUT REGISTER
   // A register with a skid entry behind it. Only beats pushed while the skid entry is
   // free and the register can load go straight to the link, which is what a
-  // command's first beat waits for.
+  // command's first beat waits for. A command is picked only while the register
+  // is empty, so the link ready, which arrives late, does not reach the pick.
   logic     skid_valid_q;
   tx_beat_t skid_q;
   logic     main_load;
@@ -541,7 +542,7 @@ module mo_tx
 
   assign main_load   = !main_valid_q || link_tx_ready_i;
   assign push_ready  = !skid_valid_q;
-  assign push_direct = !skid_valid_q && main_load;
+  assign push_direct = !skid_valid_q && !main_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
