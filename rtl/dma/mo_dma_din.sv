@@ -229,11 +229,11 @@ module mo_dma_din
   logic       [       LaneWidth:0] load_bytes;
   chunk_len_t                      next_left;
   logic       [       LaneWidth:0] next_bytes;
-  logic       [       LaneWidth:0] row_bytes_next;
   logic                            row_fire;
   logic                            chunk_end;
   logic                            row_write;
   logic       [ BufCountWidth-1:0] rows_free_q;
+  logic                            rows_free_any_q;  // rows_free_q is not zero
   logic                            burst_in_ready;
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
@@ -250,6 +250,7 @@ module mo_dma_din
   // so the burst is cut short before its AW is issued. Later chunks of that
   // packet are passed over until the next packet's first chunk.
   logic       [HoldCountWidth-1:0] bound_q;
+  logic       [HoldCountWidth-1:0] beyond_q;  // hold bytes past the boundary
   logic                            pass_q;  // passing over the cut packet's chunks
   logic       [       LaneWidth:0] take;
   logic                            bound_end;
@@ -263,7 +264,7 @@ module mo_dma_din
 
   // Dropped rows only drain the realigner, so they never wait for buffer space.
   assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
-                   && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
+                   && (ck_q.drop || (rows_free_any_q && burst_in_ready));
   // The boundary is used up when it is no further than the row, which is the
   // same as bound_q == take without the select in front of the compare.
   assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
@@ -303,15 +304,6 @@ module mo_dma_din
     assign next_strb[b] = chunk_len_t'(b) < next_left;
   end
 
-  always_comb begin
-    row_bytes_next = row_bytes_q;
-    if (chunk_ready_o) begin
-      row_bytes_next = load_bytes;
-    end else if (row_fire) begin
-      row_bytes_next = next_bytes;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ck_valid_q  <= 1'b0;
@@ -342,55 +334,114 @@ module mo_dma_din
   end
 
   // HOLD REGISTER
-  // The beat is placed above the held bytes before the row is taken out, so
-  // both shifts are steered by flip-flops and row_fire only selects the result.
+  // The held bytes and the beat are shifted apart, and the beat goes straight
+  // to where it lands after the row is taken out. Every shift is steered by
+  // flip-flops or a short sum of them, and row_fire and beat_fire only select
+  // at the end, so the beat data and its handshake pass through one shifter.
+  logic [HoldCountWidth-1:0] count_full_row;  // row taken whole
+  logic [HoldCountWidth-1:0] count_full_row_beat;
+  logic [HoldCountWidth-1:0] count_beat;
+  logic [HoldCountWidth-1:0] beyond_beat;
   logic [HoldCountWidth-1:0] count_after_row;
+  logic [HoldCountWidth-1:0] count_after_row_beat;
   logic [HoldCountWidth-1:0] count_next;
-  logic [   HoldBytes*8-1:0] beat_bits;
-  logic [   HoldBytes*8-1:0] merged;
-  logic [   HoldBytes*8-1:0] merged_after_row;
+  logic                      take_bound;  // the boundary cuts the row short
   logic [   BeatBytes*8-1:0] beat_mask;
+  logic [   HoldBytes*8-1:0] beat_bits;
+  logic [   HoldBytes*8-1:0] beat_at_count;
+  logic [   HoldBytes*8-1:0] beat_after_full_row;
+  logic [   HoldBytes*8-1:0] beat_after_bound;
+  logic [   HoldBytes*8-1:0] beat_at_row;
+  logic [   HoldBytes*8-1:0] hold_after_row;
+  logic [   HoldBytes*8-1:0] hold_next;
   // The shifter takes its own copy of the hold count, kept apart from the count
   // arithmetic. Without the keep, synthesis joins the two registers and the
   // shift fan-out lands on the row check and the room compare.
   (* keep *)
   logic [HoldCountWidth-1:0] shift_count_q;
 
+  // Shifts
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
-  assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
-  assign merged = hold_q | (beat_bits << {shift_count_q, 3'b000});
-  assign merged_after_row = merged >> {take, 3'b000};
-  assign count_after_row = hold_count_q - HoldCountWidth'(take);
-  assign count_next       = (row_fire ? count_after_row : hold_count_q)
-                          + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
+  assign beat_bits = (HoldBytes * 8)'(din_beat_i.data & beat_mask);
+  assign beat_at_count = beat_bits << {shift_count_q, 3'b000};
+  assign beat_after_full_row = beat_bits << {shift_count_q - HoldCountWidth'(row_bytes_q), 3'b000};
+  assign beat_after_bound = beat_bits << {beyond_q, 3'b000};
+
+  // Both row shifts are built and the boundary compare only picks one, so
+  // bound_q does not reach the hold register through a take select.
+  assign take_bound = bound_active_q && ({1'b0, bound_q} < {1'b0, HoldCountWidth'(row_bytes_q)});
+  assign hold_after_row = take_bound ? hold_q >> {bound_q, 3'b000}
+                                     : hold_q >> {row_bytes_q, 3'b000};
+  assign beat_at_row = take_bound ? beat_after_bound : beat_after_full_row;
 
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
+  always_comb begin
+    case ({
+      row_fire, beat_fire
+    })
+      2'b11:   hold_next = hold_after_row | beat_at_row;
+      2'b10:   hold_next = hold_after_row;
+      2'b01:   hold_next = hold_q | beat_at_count;
+      default: hold_next = hold_q;
+    endcase
+  end
+
+  // Count candidates
+  // A row cut short by the boundary leaves exactly the bytes past it, which
+  // beyond_q counts, so no candidate waits for the take select.
+  assign count_full_row = hold_count_q - HoldCountWidth'(row_bytes_q);
+  assign count_full_row_beat = count_full_row + HoldCountWidth'(beat_bytes);
+  assign count_beat = hold_count_q + HoldCountWidth'(beat_bytes);
+  assign beyond_beat = beyond_q + HoldCountWidth'(beat_bytes);
+  assign count_after_row = take_bound ? beyond_q : count_full_row;
+  assign count_after_row_beat = take_bound ? beyond_beat : count_full_row_beat;
+
+  always_comb begin
+    case ({
+      row_fire, beat_fire
+    })
+      2'b11:   count_next = count_after_row_beat;
+      2'b10:   count_next = count_after_row;
+      2'b01:   count_next = count_beat;
+      default: count_next = hold_count_q;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q        <= '0;
       hold_count_q  <= '0;
       shift_count_q <= '0;
     end else if (row_fire || beat_fire) begin
-      hold_q        <= row_fire ? merged_after_row : merged;
+      hold_q        <= hold_next;
       hold_count_q  <= count_next;
       shift_count_q <= count_next;
     end
   end
 
+  // Boundary
+  // A row that does not reach the boundary takes row_bytes_q whole.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_active_q <= 1'b0;
       bound_q        <= '0;
+      beyond_q       <= '0;
       pass_q         <= 1'b0;
     end else begin
       if (cut_fire) begin
         bound_active_q <= 1'b1;
         bound_q        <= count_next;
+        beyond_q       <= '0;
       end else if (bound_end) begin
         bound_active_q <= 1'b0;
         bound_q        <= '0;
-      end else if (bound_active_q && row_fire) begin
-        bound_q <= bound_q - HoldCountWidth'(take);
+      end else if (bound_active_q) begin
+        if (row_fire) begin
+          bound_q <= bound_q - HoldCountWidth'(row_bytes_q);
+        end
+        if (beat_fire) begin
+          beyond_q <= beyond_beat;
+        end
       end
       if (chunk_take && chunk_i.first) begin
         pass_q <= 1'b0;
@@ -400,16 +451,78 @@ module mo_dma_din
     end
   end
 
-  // The row check and the beat room are compared a cycle ahead from the next
-  // count. The row check would otherwise steer every bit of the hold register,
-  // and the room check the header queues behind the beat ready.
+  // ROW AND ROOM CHECKS
+  // The row check and the beat room are taken a cycle ahead for the next count.
+  // Every count candidate is compared from registers, and chunk_ready_o,
+  // row_fire, take_bound and beat_fire only select. A row size is the smaller
+  // of two bounds, so the count is compared with each bound instead.
+  localparam int unsigned NumCounts = 6;
+  localparam int unsigned RoomMax = HoldBytes - BeatBytes;
+
+  logic [HoldCountWidth-1:0] counts         [NumCounts];
+  logic [     NumCounts-1:0] new_enough;
+  logic [     NumCounts-1:0] next_enough;
+  logic [     NumCounts-1:0] stay_enough;
+  logic [     NumCounts-1:0] room;
+  logic [               2:0] new_pick;
+  logic [               2:0] next_pick;
+  logic [               2:0] stay_pick;
+  logic [               2:0] room_pick;
+  logic                      hold_enough_next;
+
+  assign counts[0] = hold_count_q;
+  assign counts[1] = count_beat;
+  assign counts[2] = count_full_row;
+  assign counts[3] = count_full_row_beat;
+  assign counts[4] = beyond_q;
+  assign counts[5] = beyond_beat;
+
+  for (genvar i = 0; i < NumCounts; i++) begin : gen_checks
+    assign new_enough[i] = ({1'b0, counts[i]} >= {1'b0, HoldCountWidth'(load_room)})
+                         || (chunk_len_t'(counts[i]) >= chunk_i.len);
+    assign next_enough[i] = (32'(counts[i]) >= AxiStrbWidth)
+                          || (chunk_len_t'(counts[i]) >= next_left);
+    assign stay_enough[i] = counts[i] >= HoldCountWidth'(row_bytes_q);
+    assign room[i] = 32'(counts[i]) <= RoomMax;
+  end
+
+  // Candidate picks
+  always_comb begin
+    stay_pick = {2'b00, beat_fire};
+    next_pick = {2'b01, beat_fire};
+    if (!ck_valid_q) begin
+      new_pick = {2'b00, beat_fire};
+    end else if (take_bound) begin
+      new_pick = {2'b10, beat_fire};
+    end else begin
+      new_pick = {2'b01, beat_fire};
+    end
+    if (!row_fire) begin
+      room_pick = {2'b00, beat_fire};
+    end else if (take_bound) begin
+      room_pick = {2'b10, beat_fire};
+    end else begin
+      room_pick = {2'b01, beat_fire};
+    end
+  end
+
+  always_comb begin
+    if (chunk_ready_o) begin
+      hold_enough_next = new_enough[new_pick];
+    end else if (row_fire) begin
+      hold_enough_next = next_enough[next_pick];
+    end else begin
+      hold_enough_next = stay_enough[stay_pick];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_enough_q <= 1'b1;
       room_q        <= 1'b1;
     end else begin
-      hold_enough_q <= count_next >= HoldCountWidth'(row_bytes_next);
-      room_q        <= 32'(count_next) <= HoldBytes - BeatBytes;
+      hold_enough_q <= hold_enough_next;
+      room_q        <= room[room_pick];
     end
   end
 
@@ -417,11 +530,16 @@ module mo_dma_din
   logic     [  BufPtrWidth-1:0] wr_ptr_q;
   logic     [  BufPtrWidth-1:0] rd_ptr_q;
   logic     [BufCountWidth-1:0] rows_avail_q;
+  logic                         rows_avail_any_q;  // rows_avail_q is not zero
   logic                         rd_issue;
   logic                         rd_pending_q;
   wr_beat_t                     buf_wdata;
   wr_beat_t                     buf_rdata;
   logic     [  WCountWidth-1:0] w_count;
+  logic     [BufCountWidth-1:0] rows_free_less;
+  logic     [BufCountWidth-1:0] rows_free_more;
+  logic     [BufCountWidth-1:0] rows_avail_less;
+  logic     [BufCountWidth-1:0] rows_avail_more;
 
   assign buf_wdata.data = row_data;
   assign buf_wdata.strb = row_strb;
@@ -439,15 +557,22 @@ module mo_dma_din
       .wr_data_i(buf_wdata)
   );
 
-  assign rd_issue = (rows_avail_q != '0) && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
+  assign rows_free_less = rows_free_q - 1'b1;
+  assign rows_free_more = rows_free_q + 1'b1;
+  assign rows_avail_less = rows_avail_q - 1'b1;
+  assign rows_avail_more = rows_avail_q + 1'b1;
+
+  assign rd_issue = rows_avail_any_q && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q     <= '0;
       rd_ptr_q     <= '0;
-      rows_free_q  <= BufCountWidth'(BufRows);
-      rows_avail_q <= '0;
-      rd_pending_q <= 1'b0;
+      rows_free_q      <= BufCountWidth'(BufRows);
+      rows_free_any_q  <= 1'b1;
+      rows_avail_q     <= '0;
+      rows_avail_any_q <= 1'b0;
+      rd_pending_q     <= 1'b0;
     end else begin
       rd_pending_q <= rd_issue;
       if (row_write) begin
@@ -456,8 +581,20 @@ module mo_dma_din
       if (rd_issue) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      rows_free_q  <= rows_free_q - BufCountWidth'(row_write) + BufCountWidth'(rd_issue);
-      rows_avail_q <= rows_avail_q + BufCountWidth'(row_write) - BufCountWidth'(rd_issue);
+
+      // Row counts step by one, so the steps are formed from registers and the
+      // write and read only select them.
+      if (row_write && !rd_issue) begin
+        rows_free_q      <= rows_free_less;
+        rows_free_any_q  <= rows_free_q != BufCountWidth'(1);
+        rows_avail_q     <= rows_avail_more;
+        rows_avail_any_q <= 1'b1;
+      end else if (rd_issue && !row_write) begin
+        rows_free_q      <= rows_free_more;
+        rows_free_any_q  <= 1'b1;
+        rows_avail_q     <= rows_avail_less;
+        rows_avail_any_q <= rows_avail_q != BufCountWidth'(1);
+      end
     end
   end
 
@@ -530,6 +667,18 @@ module mo_dma_din
   assert property (pkt_ahead < PktIdxWidth'(4) || pkt_ahead > PktIdxWidth'(5));
   rows_range_a :
   assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
+  rows_free_any_a :
+  assert property (rows_free_any_q == (rows_free_q != '0));
+  rows_avail_any_a :
+  assert property (rows_avail_any_q == (rows_avail_q != '0));
+  whole_row_a :
+  assert property (row_fire && !chunk_end |-> take == row_bytes_q);
+  hold_after_row_a :
+  assert property (ck_valid_q |-> hold_after_row == hold_q >> {take, 3'b000});
+  beyond_a :
+  assert property (bound_active_q |-> beyond_q == hold_count_q - bound_q);
+  hold_clear_a :
+  assert property (32'(hold_count_q) < HoldBytes |-> hold_q >> {hold_count_q, 3'b000} == '0);
   w_fifo_room_a :
   assert property (rd_pending_q |-> w_in_ready);
   burst_rows_a :
