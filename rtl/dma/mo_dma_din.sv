@@ -345,7 +345,13 @@ module mo_dma_din
   logic [HoldCountWidth-1:0] count_after_row;
   logic [HoldCountWidth-1:0] count_after_row_beat;
   logic [HoldCountWidth-1:0] count_next;
-  logic                      take_bound;  // the boundary cuts the row short
+  logic                      take_bound_q;  // the boundary cuts the row short
+  logic [HoldCountWidth-1:0] place_full_q;  // beat position after a whole row
+  logic [     LaneWidth:0] row_shift_q;  // copy of row_bytes_q for the shifter
+  logic [HoldCountWidth-1:0] bound_shift_q;  // copy of bound_q for the shifter
+  logic [     LaneWidth:0] row_bytes_next;
+  logic                      bound_active_next;
+  logic [HoldCountWidth-1:0] bound_next;
   logic [   BeatBytes*8-1:0] beat_mask;
   logic [   HoldBytes*8-1:0] beat_bits;
   logic [   HoldBytes*8-1:0] beat_at_count;
@@ -364,15 +370,13 @@ module mo_dma_din
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
   assign beat_bits = (HoldBytes * 8)'(din_beat_i.data & beat_mask);
   assign beat_at_count = beat_bits << {shift_count_q, 3'b000};
-  assign beat_after_full_row = beat_bits << {shift_count_q - HoldCountWidth'(row_bytes_q), 3'b000};
+  assign beat_after_full_row = beat_bits << {place_full_q, 3'b000};
   assign beat_after_bound = beat_bits << {beyond_q, 3'b000};
 
-  // Both row shifts are built and the boundary compare only picks one, so
-  // bound_q does not reach the hold register through a take select.
-  assign take_bound = bound_active_q && ({1'b0, bound_q} < {1'b0, HoldCountWidth'(row_bytes_q)});
-  assign hold_after_row = take_bound ? hold_q >> {bound_q, 3'b000}
-                                     : hold_q >> {row_bytes_q, 3'b000};
-  assign beat_at_row = take_bound ? beat_after_bound : beat_after_full_row;
+  // Both row shifts are built, and a registered boundary compare picks one.
+  assign hold_after_row = take_bound_q ? hold_q >> {bound_shift_q, 3'b000}
+                                       : hold_q >> {row_shift_q, 3'b000};
+  assign beat_at_row = take_bound_q ? beat_after_bound : beat_after_full_row;
 
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
   always_comb begin
@@ -393,8 +397,8 @@ module mo_dma_din
   assign count_full_row_beat = count_full_row + HoldCountWidth'(beat_bytes);
   assign count_beat = hold_count_q + HoldCountWidth'(beat_bytes);
   assign beyond_beat = beyond_q + HoldCountWidth'(beat_bytes);
-  assign count_after_row = take_bound ? beyond_q : count_full_row;
-  assign count_after_row_beat = take_bound ? beyond_beat : count_full_row_beat;
+  assign count_after_row = take_bound_q ? beyond_q : count_full_row;
+  assign count_after_row_beat = take_bound_q ? beyond_beat : count_full_row_beat;
 
   always_comb begin
     case ({
@@ -421,6 +425,48 @@ module mo_dma_din
 
   // Boundary
   // A row that does not reach the boundary takes row_bytes_q whole.
+  always_comb begin
+    bound_active_next = bound_active_q;
+    bound_next = bound_q;
+    if (cut_fire) begin
+      bound_active_next = 1'b1;
+      bound_next = count_next;
+    end else if (bound_end) begin
+      bound_active_next = 1'b0;
+      bound_next = '0;
+    end else if (bound_active_q && row_fire) begin
+      bound_next = bound_q - HoldCountWidth'(row_bytes_q);
+    end
+  end
+
+  always_comb begin
+    row_bytes_next = row_bytes_q;
+    if (chunk_ready_o) begin
+      row_bytes_next = load_bytes;
+    end else if (row_fire) begin
+      row_bytes_next = next_bytes;
+    end
+  end
+
+  // Shift steering
+  // The shifters read their own register copies, and the boundary compare and
+  // the whole-row beat position are taken a cycle ahead, to keep the compare
+  // and the subtraction off the hold register's wide selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_bound_q  <= 1'b0;
+      place_full_q  <= '0;
+      row_shift_q   <= '0;
+      bound_shift_q <= '0;
+    end else begin
+      take_bound_q  <= bound_active_next
+                     && ({1'b0, bound_next} < {1'b0, HoldCountWidth'(row_bytes_next)});
+      place_full_q  <= count_next - HoldCountWidth'(row_bytes_next);
+      row_shift_q   <= row_bytes_next;
+      bound_shift_q <= bound_next;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_active_q <= 1'b0;
@@ -428,20 +474,12 @@ module mo_dma_din
       beyond_q       <= '0;
       pass_q         <= 1'b0;
     end else begin
+      bound_active_q <= bound_active_next;
+      bound_q        <= bound_next;
       if (cut_fire) begin
-        bound_active_q <= 1'b1;
-        bound_q        <= count_next;
-        beyond_q       <= '0;
-      end else if (bound_end) begin
-        bound_active_q <= 1'b0;
-        bound_q        <= '0;
-      end else if (bound_active_q) begin
-        if (row_fire) begin
-          bound_q <= bound_q - HoldCountWidth'(row_bytes_q);
-        end
-        if (beat_fire) begin
-          beyond_q <= beyond_beat;
-        end
+        beyond_q <= '0;
+      end else if (bound_active_q && beat_fire) begin
+        beyond_q <= beyond_beat;
       end
       if (chunk_take && chunk_i.first) begin
         pass_q <= 1'b0;
@@ -454,7 +492,7 @@ module mo_dma_din
   // ROW AND ROOM CHECKS
   // The row check and the beat room are taken a cycle ahead for the next count.
   // Every count candidate is compared from registers, and chunk_ready_o,
-  // row_fire, take_bound and beat_fire only select. A row size is the smaller
+  // row_fire, take_bound_q and beat_fire only select. A row size is the smaller
   // of two bounds, so the count is compared with each bound instead.
   localparam int unsigned NumCounts = 6;
   localparam int unsigned RoomMax = HoldBytes - BeatBytes;
@@ -492,14 +530,14 @@ module mo_dma_din
     next_pick = {2'b01, beat_fire};
     if (!ck_valid_q) begin
       new_pick = {2'b00, beat_fire};
-    end else if (take_bound) begin
+    end else if (take_bound_q) begin
       new_pick = {2'b10, beat_fire};
     end else begin
       new_pick = {2'b01, beat_fire};
     end
     if (!row_fire) begin
       room_pick = {2'b00, beat_fire};
-    end else if (take_bound) begin
+    end else if (take_bound_q) begin
       room_pick = {2'b10, beat_fire};
     end else begin
       room_pick = {2'b01, beat_fire};
@@ -675,6 +713,12 @@ module mo_dma_din
   assert property (row_fire && !chunk_end |-> take == row_bytes_q);
   hold_after_row_a :
   assert property (ck_valid_q |-> hold_after_row == hold_q >> {take, 3'b000});
+  take_bound_a :
+  assert property (ck_valid_q |-> take_bound_q == (bound_active_q
+                                    && ({1'b0, bound_q} < {1'b0, HoldCountWidth'(row_bytes_q)})));
+  shift_copies_a :
+  assert property (ck_valid_q |-> row_shift_q == row_bytes_q && bound_shift_q == bound_q
+                   && place_full_q == count_full_row);
   beyond_a :
   assert property (bound_active_q |-> beyond_q == hold_count_q - bound_q);
   hold_clear_a :
