@@ -57,9 +57,9 @@ module mo_dma_din
   // verilator lint_off UNUSEDSIGNAL
   logic        [1:0] creq_count;
   logic        [2:0] len_count;
-  logic        [3:0] burst_count;
   logic              w_in_ready;
   // verilator lint_on UNUSEDSIGNAL
+  logic        [3:0] burst_count;
 
   // HEADER SPLIT
   logic              creq_in_ready;
@@ -235,6 +235,7 @@ module mo_dma_din
   logic       [ BufCountWidth-1:0] rows_free_q;
   logic                            rows_free_any_q;  // rows_free_q is not zero
   logic                            burst_in_ready;
+  logic                            burst_room_q;  // copy of burst_in_ready
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
   logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
@@ -264,7 +265,7 @@ module mo_dma_din
 
   // Dropped rows only drain the realigner, so they never wait for buffer space.
   assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
-                   && (ck_q.drop || (rows_free_any_q && burst_in_ready));
+                   && (ck_q.drop || (rows_free_any_q && burst_room_q));
   // The boundary is used up when it is no further than the row, which is the
   // same as bound_q == take without the select in front of the compare.
   assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
@@ -347,9 +348,9 @@ module mo_dma_din
   logic [HoldCountWidth-1:0] count_next;
   logic                      take_bound_q;  // the boundary cuts the row short
   logic [HoldCountWidth-1:0] place_full_q;  // beat position after a whole row
-  logic [     LaneWidth:0] row_shift_q;  // copy of row_bytes_q for the shifter
+  logic [       LaneWidth:0] row_shift_q;  // copy of row_bytes_q for the shifter
   logic [HoldCountWidth-1:0] bound_shift_q;  // copy of bound_q for the shifter
-  logic [     LaneWidth:0] row_bytes_next;
+  logic [       LaneWidth:0] row_bytes_next;
   logic                      bound_active_next;
   logic [HoldCountWidth-1:0] bound_next;
   logic [   BeatBytes*8-1:0] beat_mask;
@@ -461,8 +462,8 @@ module mo_dma_din
     end else begin
       take_bound_q  <= bound_active_next
                      && ({1'b0, bound_next} < {1'b0, HoldCountWidth'(row_bytes_next)});
-      place_full_q  <= count_next - HoldCountWidth'(row_bytes_next);
-      row_shift_q   <= row_bytes_next;
+      place_full_q <= count_next - HoldCountWidth'(row_bytes_next);
+      row_shift_q <= row_bytes_next;
       bound_shift_q <= bound_next;
     end
   end
@@ -497,7 +498,7 @@ module mo_dma_din
   localparam int unsigned NumCounts = 6;
   localparam int unsigned RoomMax = HoldBytes - BeatBytes;
 
-  logic [HoldCountWidth-1:0] counts         [NumCounts];
+  logic [HoldCountWidth-1:0] counts           [NumCounts];
   logic [     NumCounts-1:0] new_enough;
   logic [     NumCounts-1:0] next_enough;
   logic [     NumCounts-1:0] stay_enough;
@@ -604,8 +605,8 @@ module mo_dma_din
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
       rows_free_q      <= BufCountWidth'(BufRows);
       rows_free_any_q  <= 1'b1;
       rows_avail_q     <= '0;
@@ -653,7 +654,26 @@ module mo_dma_din
   );
 
   // BURST HAND-OFF
+  localparam int unsigned BurstDepth = 8;
+
   data_wr_t burst_in;
+  logic     burst_push;
+  logic     burst_pop;
+
+  assign burst_push = chunk_end && !ck_q.drop;
+  assign burst_pop  = burst_valid_o && burst_ready_i;
+
+  // The row handshake reads the queue room from its own register, which follows
+  // the queue count, to keep the count compare off the hold register selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_room_q <= 1'b1;
+    end else if (burst_push && !burst_pop) begin
+      burst_room_q <= 32'(burst_count) != BurstDepth - 1;
+    end else if (burst_pop && !burst_push) begin
+      burst_room_q <= 1'b1;
+    end
+  end
 
   assign burst_in.tag  = ck_q.tag;
   assign burst_in.addr = ck_q.addr;
@@ -661,12 +681,12 @@ module mo_dma_din
 
   mo_fifo #(
       .data_t(data_wr_t),
-      .Depth (8)
+      .Depth (BurstDepth)
   ) u_burst_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (chunk_end && !ck_q.drop),
+      .in_valid_i (burst_push),
       .in_ready_o (burst_in_ready),
       .in_data_i  (burst_in),
       .out_valid_o(burst_valid_o),
@@ -719,6 +739,8 @@ module mo_dma_din
   shift_copies_a :
   assert property (ck_valid_q |-> row_shift_q == row_bytes_q && bound_shift_q == bound_q
                    && place_full_q == count_full_row);
+  burst_room_a :
+  assert property (burst_room_q == burst_in_ready);
   beyond_a :
   assert property (bound_active_q |-> beyond_q == hold_count_q - bound_q);
   hold_clear_a :
