@@ -399,21 +399,17 @@ module mo_dma_list
 
   // LIST CACHE
   // The cursors' entry requests wait on their own dead flag lookups, so they
-  // never reach the RAM pins. The RAM reads the picked port's address in every
-  // cycle while a cursor is active, and a request is granted only in a cycle
-  // that reads its address. A port that is not picked waits one cycle.
-  localparam int unsigned AwakeCycles = 3;  // reads kept on after a request
-
+  // never reach the RAM pins. The RAM reads the address of a registered pick
+  // in every cycle, and a request is granted only when its port is picked. A
+  // port that is not picked waits one cycle. An idle pick returns to the Data
+  // Out port, because its first entry read is on the write latency path.
   logic [               1:0] ent_gnt;
   logic [CacheAddrWidth-1:0] ent_rd_addr;
   logic [CacheAddrWidth-1:0] cache_wr_addr;
   logic                      pick_q;  // port whose address is read
-  logic [               1:0] awake_q;
-  logic                      cache_rd;
 
-  assign cache_rd = awake_q != '0;
-  assign ent_gnt[0] = ent_req_i[0] && cache_rd && !pick_q;
-  assign ent_gnt[1] = ent_req_i[1] && cache_rd && pick_q;
+  assign ent_gnt[0] = ent_req_i[0] && !pick_q;
+  assign ent_gnt[1] = ent_req_i[1] && pick_q;
   assign ent_gnt_o = ent_gnt;
   assign ent_rd_addr = pick_q ? ent_addr_i[1] : ent_addr_i[0];
   assign cache_wr_addr = {TagIdxWidth'(list_beat_i.tag), list_beat_i.slot};
@@ -422,22 +418,11 @@ module mo_dma_list
   // ask the pick turns to the other one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_q  <= 1'b0;
-      awake_q <= '0;
+      pick_q <= 1'b1;
+    end else if (ent_req_i[0] && ent_req_i[1]) begin
+      pick_q <= !pick_q;
     end else begin
-      if (ent_req_i[0] && ent_req_i[1]) begin
-        pick_q <= cache_rd ? !pick_q : 1'b0;
-      end else if (ent_req_i[0]) begin
-        pick_q <= 1'b0;
-      end else if (ent_req_i[1]) begin
-        pick_q <= 1'b1;
-      end
-
-      if (|ent_req_i) begin
-        awake_q <= 2'(AwakeCycles);
-      end else if (cache_rd) begin
-        awake_q <= awake_q - 1'b1;
-      end
+      pick_q <= !ent_req_i[0];
     end
   end
 
@@ -446,7 +431,7 @@ module mo_dma_list
       .Depth(NumTags * CacheSlots)
   ) u_cache_ram (
       .clk_i    (clk_i),
-      .rd_req_i (cache_rd),
+      .rd_req_i (1'b1),
       .rd_addr_i(ent_rd_addr),
       .rd_data_o(ent_data_o),
       .wr_req_i (list_beat_valid_i),
@@ -538,7 +523,9 @@ module mo_dma_list
   ent_one_grant_a :
   assert property ($onehot0(ent_gnt));
   ent_wait_a :
-  assert property (ent_req_i[0] && !ent_gnt[0] ##1 ent_req_i[0] && !ent_req_i[1] |-> ent_gnt[0]);
+  assert property (ent_req_i[0] && !ent_gnt[0] ##1 ent_req_i[0] |-> ent_gnt[0]);
+  ent_wait_dout_a :
+  assert property (ent_req_i[1] && !ent_gnt[1] ##1 ent_req_i[1] && !ent_req_i[0] |-> ent_gnt[1]);
   list_req_stable_a :
   assert property (list_req_valid_o && !list_req_ready_i |=> list_req_valid_o && $stable(
       list_req_o
