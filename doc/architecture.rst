@@ -791,6 +791,20 @@ These stages were added or moved to meet 600 MHz:
 - The Data In hold shifter reads its own copy of the hold count. The copy
   carries a keep attribute because synthesis would otherwise join the two
   registers, and the shift fan-out would be back on the count compares.
+- The Data In row check is compared for every count the next cycle can
+  hold (no row, next row, new chunk, each with or without a beat). The row
+  and beat handshakes only pick one of the results.
+- The Data In hold register shifts the held bytes and the beat apart. The
+  beat is placed directly where it lands after the row leaves, so it passes
+  through one shifter. The boundary compare, the whole-row beat position and
+  the shift amounts are registered a cycle ahead, and ``beyond_q`` counts the
+  bytes past a boundary so that no count waits for the row size select.
+- The Data In buffer row counts and the burst queue room step by selecting
+  values formed from registers, with flags for a count of zero.
+- The list cache reads the address of a registered port pick in every cycle,
+  so the cursors' entry requests, which wait on their dead flag lookups, only
+  gate the grant. A request from the port that is not picked waits one cycle.
+  An idle pick returns to the Data Out cursor.
 - The cursor increments bits 63:32 of its address in two 16-bit parts.
 - No stage was added on the way from the RTT to the Data Out header.
 - The allocation is registered at the input (Allocation stage above).
@@ -928,7 +942,8 @@ beat of the Data Out UPIU on the link. Each stage below is one register.
    * - Cursor loaded
      - DMA
      - 1
-   * - Scatter entry read, when the cursor sits at an entry end
+   * - Scatter entry read, when the cursor sits at an entry end (one more
+       when the Data In cursor asked for an entry in the cycle before)
      - DMA
      - 2
    * - Chunk registered
