@@ -498,15 +498,13 @@ module mo_dma_din
   localparam int unsigned NumCounts = 6;
   localparam int unsigned RoomMax = HoldBytes - BeatBytes;
 
-  logic [HoldCountWidth-1:0] counts           [NumCounts];
+  logic [HoldCountWidth-1:0] counts                                [NumCounts];
   logic [     NumCounts-1:0] new_enough;
-  logic [     NumCounts-1:0] next_enough;
-  logic [     NumCounts-1:0] stay_enough;
   logic [     NumCounts-1:0] room;
-  logic [               2:0] new_pick;
-  logic [               2:0] next_pick;
-  logic [               2:0] stay_pick;
-  logic [               2:0] room_pick;
+  logic [               1:0] stay_enough;  // no row
+  logic [               1:0] next_enough;  // next row of the chunk
+  logic [               1:0] new_pair;
+  logic [               1:0] room_pair;
   logic                      hold_enough_next;
 
   assign counts[0] = hold_count_q;
@@ -519,39 +517,40 @@ module mo_dma_din
   for (genvar i = 0; i < NumCounts; i++) begin : gen_checks
     assign new_enough[i] = ({1'b0, counts[i]} >= {1'b0, HoldCountWidth'(load_room)})
                          || (chunk_len_t'(counts[i]) >= chunk_i.len);
-    assign next_enough[i] = (32'(counts[i]) >= AxiStrbWidth)
-                          || (chunk_len_t'(counts[i]) >= next_left);
-    assign stay_enough[i] = counts[i] >= HoldCountWidth'(row_bytes_q);
     assign room[i] = 32'(counts[i]) <= RoomMax;
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : gen_row_checks
+    assign stay_enough[i] = counts[i] >= HoldCountWidth'(row_bytes_q);
+    assign next_enough[i] = (32'(counts[2+i]) >= AxiStrbWidth)
+                          || (chunk_len_t'(counts[2+i]) >= next_left);
   end
 
   // Candidate picks
   always_comb begin
-    stay_pick = {2'b00, beat_fire};
-    next_pick = {2'b01, beat_fire};
     if (!ck_valid_q) begin
-      new_pick = {2'b00, beat_fire};
+      new_pair = new_enough[1:0];
     end else if (take_bound_q) begin
-      new_pick = {2'b10, beat_fire};
+      new_pair = new_enough[5:4];
     end else begin
-      new_pick = {2'b01, beat_fire};
+      new_pair = new_enough[3:2];
     end
     if (!row_fire) begin
-      room_pick = {2'b00, beat_fire};
+      room_pair = room[1:0];
     end else if (take_bound_q) begin
-      room_pick = {2'b10, beat_fire};
+      room_pair = room[5:4];
     end else begin
-      room_pick = {2'b01, beat_fire};
+      room_pair = room[3:2];
     end
   end
 
   always_comb begin
     if (chunk_ready_o) begin
-      hold_enough_next = new_enough[new_pick];
+      hold_enough_next = new_pair[beat_fire];
     end else if (row_fire) begin
-      hold_enough_next = next_enough[next_pick];
+      hold_enough_next = next_enough[beat_fire];
     end else begin
-      hold_enough_next = stay_enough[stay_pick];
+      hold_enough_next = stay_enough[beat_fire];
     end
   end
 
@@ -561,7 +560,7 @@ module mo_dma_din
       room_q        <= 1'b1;
     end else begin
       hold_enough_q <= hold_enough_next;
-      room_q        <= room[room_pick];
+      room_q        <= room_pair[beat_fire];
     end
   end
 
