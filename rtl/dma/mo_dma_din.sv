@@ -236,6 +236,9 @@ module mo_dma_din
   logic                            rows_free_any_q;  // rows_free_q is not zero
   logic                            burst_in_ready;
   logic                            burst_room_q;  // copy of burst_in_ready
+  logic                            burst_room_next;
+  logic                            rows_free_any_next;
+  logic                            row_ready_q;  // row handshake, formed a cycle ahead
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
   logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
@@ -264,8 +267,7 @@ module mo_dma_din
               ? (LaneWidth + 1)'(bound_q) : row_bytes_q;
 
   // Dropped rows only drain the realigner, so they never wait for buffer space.
-  assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
-                   && (ck_q.drop || (rows_free_any_q && burst_room_q));
+  assign row_fire = row_ready_q;
   // The boundary is used up when it is no further than the row, which is the
   // same as bound_q == take without the select in front of the compare.
   assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
@@ -595,10 +597,19 @@ module mo_dma_din
       .wr_data_i(buf_wdata)
   );
 
-  assign rows_free_less = rows_free_q - 1'b1;
-  assign rows_free_more = rows_free_q + 1'b1;
+  assign rows_free_less  = rows_free_q - 1'b1;
+  assign rows_free_more  = rows_free_q + 1'b1;
   assign rows_avail_less = rows_avail_q - 1'b1;
   assign rows_avail_more = rows_avail_q + 1'b1;
+
+  always_comb begin
+    rows_free_any_next = rows_free_any_q;
+    if (row_write && !rd_issue) begin
+      rows_free_any_next = rows_free_q != BufCountWidth'(1);
+    end else if (rd_issue && !row_write) begin
+      rows_free_any_next = 1'b1;
+    end
+  end
 
   assign rd_issue = rows_avail_any_q && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
 
@@ -622,14 +633,13 @@ module mo_dma_din
 
       // Row counts step by one, so the steps are formed from registers and the
       // write and read only select them.
+      rows_free_any_q <= rows_free_any_next;
       if (row_write && !rd_issue) begin
         rows_free_q      <= rows_free_less;
-        rows_free_any_q  <= rows_free_q != BufCountWidth'(1);
         rows_avail_q     <= rows_avail_more;
         rows_avail_any_q <= 1'b1;
       end else if (rd_issue && !row_write) begin
         rows_free_q      <= rows_free_more;
-        rows_free_any_q  <= 1'b1;
         rows_avail_q     <= rows_avail_less;
         rows_avail_any_q <= rows_avail_q != BufCountWidth'(1);
       end
@@ -664,13 +674,32 @@ module mo_dma_din
 
   // The row handshake reads the queue room from its own register, which follows
   // the queue count, to keep the count compare off the hold register selects.
+  always_comb begin
+    burst_room_next = burst_room_q;
+    if (burst_push && !burst_pop) begin
+      burst_room_next = 32'(burst_count) != BurstDepth - 1;
+    end else if (burst_pop && !burst_push) begin
+      burst_room_next = 1'b1;
+    end
+  end
+
+  // ROW HANDSHAKE
+  // Each term of the row handshake is taken from its next state, so the
+  // handshake that steers the hold register and the buffer is a flip-flop.
+  logic ck_valid_next;
+  logic drop_next;
+
+  assign ck_valid_next = chunk_ready_o ? chunk_valid_i && !chunk_pass : ck_valid_q;
+  assign drop_next = chunk_ready_o ? chunk_i.drop : ck_q.drop;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_room_q <= 1'b1;
-    end else if (burst_push && !burst_pop) begin
-      burst_room_q <= 32'(burst_count) != BurstDepth - 1;
-    end else if (burst_pop && !burst_push) begin
-      burst_room_q <= 1'b1;
+      row_ready_q  <= 1'b0;
+    end else begin
+      burst_room_q <= burst_room_next;
+      row_ready_q  <= ck_valid_next && (hold_enough_next || bound_active_next)
+                    && (drop_next || (rows_free_any_next && burst_room_next));
     end
   end
 
@@ -738,6 +767,9 @@ module mo_dma_din
   shift_copies_a :
   assert property (ck_valid_q |-> row_shift_q == row_bytes_q && bound_shift_q == bound_q
                    && place_full_q == count_full_row);
+  row_ready_a :
+  assert property (row_ready_q == (ck_valid_q && (hold_enough_q || bound_active_q)
+                                   && (ck_q.drop || (rows_free_any_q && burst_room_q))));
   burst_room_a :
   assert property (burst_room_q == burst_in_ready);
   beyond_a :
