@@ -801,6 +801,9 @@ These stages were added or moved to meet 600 MHz:
   bytes past a boundary so that no count waits for the row size select.
 - The Data In buffer row counts and the burst queue room step by selecting
   values formed from registers, with flags for a count of zero.
+- The Data In row handshake is a register, loaded from the next state of
+  each of its terms (chunk valid, drop, row check, boundary, buffer room and
+  burst queue room).
 - The list cache reads the address of a registered port pick in every cycle,
   so the cursors' entry requests, which wait on their dead flag lookups, only
   gate the grant. A request from the port that is not picked waits one cycle.
