@@ -239,6 +239,12 @@ module mo_dma_din
   logic                            burst_room_next;
   logic                            rows_free_any_next;
   logic                            row_ready_q;  // row handshake, formed a cycle ahead
+  // The hold register takes its own copy of the row handshake. Without the keep,
+  // synthesis joins the copies and the handshake drives the whole hold register
+  // through an unbuffered net.
+  (* keep *)
+  logic                            row_hold_q;
+  logic                            bound_reach_q;  // the row reaches the boundary
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
   logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
@@ -269,8 +275,9 @@ module mo_dma_din
   // Dropped rows only drain the realigner, so they never wait for buffer space.
   assign row_fire = row_ready_q;
   // The boundary is used up when it is no further than the row, which is the
-  // same as bound_q == take without the select in front of the compare.
-  assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
+  // same as bound_q == take. The compare is registered with the boundary, so
+  // the chunk ready seen by the cursor starts from flip-flops.
+  assign bound_end = row_fire && bound_reach_q;
   assign chunk_end = row_fire && (last_row_q || bound_end);
   assign row_write = row_fire && !ck_q.drop;
   assign chunk_ready_o = !ck_valid_q || chunk_end;
@@ -384,7 +391,7 @@ module mo_dma_din
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
   always_comb begin
     case ({
-      row_fire, beat_fire
+      row_hold_q, beat_fire
     })
       2'b11:   hold_next = hold_after_row | beat_at_row;
       2'b10:   hold_next = hold_after_row;
@@ -419,7 +426,7 @@ module mo_dma_din
       hold_q        <= '0;
       hold_count_q  <= '0;
       shift_count_q <= '0;
-    end else if (row_fire || beat_fire) begin
+    end else if (row_hold_q || beat_fire) begin
       hold_q        <= hold_next;
       hold_count_q  <= count_next;
       shift_count_q <= count_next;
@@ -458,12 +465,15 @@ module mo_dma_din
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_bound_q  <= 1'b0;
+      bound_reach_q <= 1'b0;
       place_full_q  <= '0;
       row_shift_q   <= '0;
       bound_shift_q <= '0;
     end else begin
       take_bound_q  <= bound_active_next
                      && ({1'b0, bound_next} < {1'b0, HoldCountWidth'(row_bytes_next)});
+      bound_reach_q <= bound_active_next
+                     && ({1'b0, bound_next} <= {1'b0, HoldCountWidth'(row_bytes_next)});
       place_full_q <= count_next - HoldCountWidth'(row_bytes_next);
       row_shift_q <= row_bytes_next;
       bound_shift_q <= bound_next;
@@ -688,18 +698,22 @@ module mo_dma_din
   // handshake that steers the hold register and the buffer is a flip-flop.
   logic ck_valid_next;
   logic drop_next;
+  logic row_ready_next;
 
   assign ck_valid_next = chunk_ready_o ? chunk_valid_i && !chunk_pass : ck_valid_q;
   assign drop_next = chunk_ready_o ? chunk_i.drop : ck_q.drop;
+  assign row_ready_next = ck_valid_next && (hold_enough_next || bound_active_next)
+                        && (drop_next || (rows_free_any_next && burst_room_next));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_room_q <= 1'b1;
       row_ready_q  <= 1'b0;
+      row_hold_q   <= 1'b0;
     end else begin
       burst_room_q <= burst_room_next;
-      row_ready_q  <= ck_valid_next && (hold_enough_next || bound_active_next)
-                    && (drop_next || (rows_free_any_next && burst_room_next));
+      row_ready_q  <= row_ready_next;
+      row_hold_q   <= row_ready_next;
     end
   end
 
@@ -767,6 +781,11 @@ module mo_dma_din
   shift_copies_a :
   assert property (ck_valid_q |-> row_shift_q == row_bytes_q && bound_shift_q == bound_q
                    && place_full_q == count_full_row);
+  row_hold_a :
+  assert property (row_hold_q == row_ready_q);
+  bound_reach_a :
+  assert property (ck_valid_q |-> bound_reach_q == (bound_active_q
+                                     && bound_q <= HoldCountWidth'(row_bytes_q)));
   row_ready_a :
   assert property (row_ready_q == (ck_valid_q && (hold_enough_q || bound_active_q)
                                    && (ck_q.drop || (rows_free_any_q && burst_room_q))));
