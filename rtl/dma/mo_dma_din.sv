@@ -57,9 +57,9 @@ module mo_dma_din
   // verilator lint_off UNUSEDSIGNAL
   logic        [1:0] creq_count;
   logic        [2:0] len_count;
-  logic        [3:0] burst_count;
   logic              w_in_ready;
   // verilator lint_on UNUSEDSIGNAL
+  logic        [3:0] burst_count;
 
   // HEADER SPLIT
   logic              creq_in_ready;
@@ -229,12 +229,22 @@ module mo_dma_din
   logic       [       LaneWidth:0] load_bytes;
   chunk_len_t                      next_left;
   logic       [       LaneWidth:0] next_bytes;
-  logic       [       LaneWidth:0] row_bytes_next;
   logic                            row_fire;
   logic                            chunk_end;
   logic                            row_write;
   logic       [ BufCountWidth-1:0] rows_free_q;
+  logic                            rows_free_any_q;  // rows_free_q is not zero
   logic                            burst_in_ready;
+  logic                            burst_room_q;  // copy of burst_in_ready
+  logic                            burst_room_next;
+  logic                            rows_free_any_next;
+  logic                            row_ready_q;  // row handshake, formed a cycle ahead
+  // The hold register takes its own copy of the row handshake. Without the keep,
+  // synthesis joins the copies and the handshake drives the whole hold register
+  // through an unbuffered net.
+  (* keep *)
+  logic                            row_hold_q;
+  logic                            bound_reach_q;  // the row reaches the boundary
   logic       [  AxiDataWidth-1:0] row_data;
   logic       [  AxiStrbWidth-1:0] row_strb;
   logic       [  AxiStrbWidth-1:0] strb_full_q;  // strobe of the whole row
@@ -250,6 +260,7 @@ module mo_dma_din
   // so the burst is cut short before its AW is issued. Later chunks of that
   // packet are passed over until the next packet's first chunk.
   logic       [HoldCountWidth-1:0] bound_q;
+  logic       [HoldCountWidth-1:0] beyond_q;  // hold bytes past the boundary
   logic                            pass_q;  // passing over the cut packet's chunks
   logic       [       LaneWidth:0] take;
   logic                            bound_end;
@@ -262,11 +273,11 @@ module mo_dma_din
               ? (LaneWidth + 1)'(bound_q) : row_bytes_q;
 
   // Dropped rows only drain the realigner, so they never wait for buffer space.
-  assign row_fire  = ck_valid_q && (hold_enough_q || bound_active_q)
-                   && (ck_q.drop || (rows_free_q != '0 && burst_in_ready));
+  assign row_fire = row_ready_q;
   // The boundary is used up when it is no further than the row, which is the
-  // same as bound_q == take without the select in front of the compare.
-  assign bound_end = bound_active_q && row_fire && (bound_q <= HoldCountWidth'(row_bytes_q));
+  // same as bound_q == take. The compare is registered with the boundary, so
+  // the chunk ready seen by the cursor starts from flip-flops.
+  assign bound_end = row_fire && bound_reach_q;
   assign chunk_end = row_fire && (last_row_q || bound_end);
   assign row_write = row_fire && !ck_q.drop;
   assign chunk_ready_o = !ck_valid_q || chunk_end;
@@ -303,15 +314,6 @@ module mo_dma_din
     assign next_strb[b] = chunk_len_t'(b) < next_left;
   end
 
-  always_comb begin
-    row_bytes_next = row_bytes_q;
-    if (chunk_ready_o) begin
-      row_bytes_next = load_bytes;
-    end else if (row_fire) begin
-      row_bytes_next = next_bytes;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ck_valid_q  <= 1'b0;
@@ -342,38 +344,139 @@ module mo_dma_din
   end
 
   // HOLD REGISTER
-  // The beat is placed above the held bytes before the row is taken out, so
-  // both shifts are steered by flip-flops and row_fire only selects the result.
+  // The held bytes and the beat are shifted apart, and the beat goes straight
+  // to where it lands after the row is taken out. Every shift is steered by
+  // flip-flops or a short sum of them, and row_fire and beat_fire only select
+  // at the end, so the beat data and its handshake pass through one shifter.
+  logic [HoldCountWidth-1:0] count_full_row;  // row taken whole
+  logic [HoldCountWidth-1:0] count_full_row_beat;
+  logic [HoldCountWidth-1:0] count_beat;
+  logic [HoldCountWidth-1:0] beyond_beat;
   logic [HoldCountWidth-1:0] count_after_row;
+  logic [HoldCountWidth-1:0] count_after_row_beat;
   logic [HoldCountWidth-1:0] count_next;
-  logic [   HoldBytes*8-1:0] beat_bits;
-  logic [   HoldBytes*8-1:0] merged;
-  logic [   HoldBytes*8-1:0] merged_after_row;
+  logic                      take_bound_q;  // the boundary cuts the row short
+  logic [HoldCountWidth-1:0] place_full_q;  // beat position after a whole row
+  logic [       LaneWidth:0] row_shift_q;  // copy of row_bytes_q for the shifter
+  logic [HoldCountWidth-1:0] bound_shift_q;  // copy of bound_q for the shifter
+  logic [       LaneWidth:0] row_bytes_next;
+  logic                      bound_active_next;
+  logic [HoldCountWidth-1:0] bound_next;
   logic [   BeatBytes*8-1:0] beat_mask;
+  logic [   HoldBytes*8-1:0] beat_bits;
+  logic [   HoldBytes*8-1:0] beat_at_count;
+  logic [   HoldBytes*8-1:0] beat_after_full_row;
+  logic [   HoldBytes*8-1:0] beat_after_bound;
+  logic [   HoldBytes*8-1:0] beat_at_row;
+  logic [   HoldBytes*8-1:0] hold_after_row;
+  logic [   HoldBytes*8-1:0] hold_next;
   // The shifter takes its own copy of the hold count, kept apart from the count
   // arithmetic. Without the keep, synthesis joins the two registers and the
   // shift fan-out lands on the row check and the room compare.
   (* keep *)
   logic [HoldCountWidth-1:0] shift_count_q;
 
+  // Shifts
   assign beat_mask = (LinkDataWidth)'((65'd1 << {beat_bytes, 3'b000}) - 65'd1);
-  assign beat_bits = beat_fire ? (HoldBytes * 8)'(din_beat_i.data & beat_mask) : '0;
-  assign merged = hold_q | (beat_bits << {shift_count_q, 3'b000});
-  assign merged_after_row = merged >> {take, 3'b000};
-  assign count_after_row = hold_count_q - HoldCountWidth'(take);
-  assign count_next       = (row_fire ? count_after_row : hold_count_q)
-                          + (beat_fire ? HoldCountWidth'(beat_bytes) : '0);
+  assign beat_bits = (HoldBytes * 8)'(din_beat_i.data & beat_mask);
+  assign beat_at_count = beat_bits << {shift_count_q, 3'b000};
+  assign beat_after_full_row = beat_bits << {place_full_q, 3'b000};
+  assign beat_after_bound = beat_bits << {beyond_q, 3'b000};
+
+  // Both row shifts are built, and a registered boundary compare picks one.
+  assign hold_after_row = take_bound_q ? hold_q >> {bound_shift_q, 3'b000}
+                                       : hold_q >> {row_shift_q, 3'b000};
+  assign beat_at_row = take_bound_q ? beat_after_bound : beat_after_full_row;
 
   // Bytes above the count are kept at zero, so the new beat can be ORed in.
+  always_comb begin
+    case ({
+      row_hold_q, beat_fire
+    })
+      2'b11:   hold_next = hold_after_row | beat_at_row;
+      2'b10:   hold_next = hold_after_row;
+      2'b01:   hold_next = hold_q | beat_at_count;
+      default: hold_next = hold_q;
+    endcase
+  end
+
+  // Count candidates
+  // A row cut short by the boundary leaves exactly the bytes past it, which
+  // beyond_q counts, so no candidate waits for the take select.
+  assign count_full_row = hold_count_q - HoldCountWidth'(row_bytes_q);
+  assign count_full_row_beat = count_full_row + HoldCountWidth'(beat_bytes);
+  assign count_beat = hold_count_q + HoldCountWidth'(beat_bytes);
+  assign beyond_beat = beyond_q + HoldCountWidth'(beat_bytes);
+  assign count_after_row = take_bound_q ? beyond_q : count_full_row;
+  assign count_after_row_beat = take_bound_q ? beyond_beat : count_full_row_beat;
+
+  always_comb begin
+    case ({
+      row_fire, beat_fire
+    })
+      2'b11:   count_next = count_after_row_beat;
+      2'b10:   count_next = count_after_row;
+      2'b01:   count_next = count_beat;
+      default: count_next = hold_count_q;
+    endcase
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_q        <= '0;
       hold_count_q  <= '0;
       shift_count_q <= '0;
-    end else if (row_fire || beat_fire) begin
-      hold_q        <= row_fire ? merged_after_row : merged;
+    end else if (row_hold_q || beat_fire) begin
+      hold_q        <= hold_next;
       hold_count_q  <= count_next;
       shift_count_q <= count_next;
+    end
+  end
+
+  // Boundary
+  // A row that does not reach the boundary takes row_bytes_q whole.
+  always_comb begin
+    bound_active_next = bound_active_q;
+    bound_next = bound_q;
+    if (cut_fire) begin
+      bound_active_next = 1'b1;
+      bound_next = count_next;
+    end else if (bound_end) begin
+      bound_active_next = 1'b0;
+      bound_next = '0;
+    end else if (bound_active_q && row_fire) begin
+      bound_next = bound_q - HoldCountWidth'(row_bytes_q);
+    end
+  end
+
+  always_comb begin
+    row_bytes_next = row_bytes_q;
+    if (chunk_ready_o) begin
+      row_bytes_next = load_bytes;
+    end else if (row_fire) begin
+      row_bytes_next = next_bytes;
+    end
+  end
+
+  // Shift steering
+  // The shifters read their own register copies, and the boundary compare and
+  // the whole-row beat position are taken a cycle ahead, to keep the compare
+  // and the subtraction off the hold register's wide selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_bound_q  <= 1'b0;
+      bound_reach_q <= 1'b0;
+      place_full_q  <= '0;
+      row_shift_q   <= '0;
+      bound_shift_q <= '0;
+    end else begin
+      take_bound_q  <= bound_active_next
+                     && ({1'b0, bound_next} < {1'b0, HoldCountWidth'(row_bytes_next)});
+      bound_reach_q <= bound_active_next
+                     && ({1'b0, bound_next} <= {1'b0, HoldCountWidth'(row_bytes_next)});
+      place_full_q <= count_next - HoldCountWidth'(row_bytes_next);
+      row_shift_q <= row_bytes_next;
+      bound_shift_q <= bound_next;
     end
   end
 
@@ -381,16 +484,15 @@ module mo_dma_din
     if (!rst_ni) begin
       bound_active_q <= 1'b0;
       bound_q        <= '0;
+      beyond_q       <= '0;
       pass_q         <= 1'b0;
     end else begin
+      bound_active_q <= bound_active_next;
+      bound_q        <= bound_next;
       if (cut_fire) begin
-        bound_active_q <= 1'b1;
-        bound_q        <= count_next;
-      end else if (bound_end) begin
-        bound_active_q <= 1'b0;
-        bound_q        <= '0;
-      end else if (bound_active_q && row_fire) begin
-        bound_q <= bound_q - HoldCountWidth'(take);
+        beyond_q <= '0;
+      end else if (bound_active_q && beat_fire) begin
+        beyond_q <= beyond_beat;
       end
       if (chunk_take && chunk_i.first) begin
         pass_q <= 1'b0;
@@ -400,16 +502,77 @@ module mo_dma_din
     end
   end
 
-  // The row check and the beat room are compared a cycle ahead from the next
-  // count. The row check would otherwise steer every bit of the hold register,
-  // and the room check the header queues behind the beat ready.
+  // ROW AND ROOM CHECKS
+  // The row check and the beat room are taken a cycle ahead for the next count.
+  // Every count candidate is compared from registers, and chunk_ready_o,
+  // row_fire, take_bound_q and beat_fire only select. A row size is the smaller
+  // of two bounds, so the count is compared with each bound instead.
+  localparam int unsigned NumCounts = 6;
+  localparam int unsigned RoomMax = HoldBytes - BeatBytes;
+
+  logic [HoldCountWidth-1:0] counts                                [NumCounts];
+  logic [     NumCounts-1:0] new_enough;
+  logic [     NumCounts-1:0] room;
+  logic [               1:0] stay_enough;  // no row
+  logic [               1:0] next_enough;  // next row of the chunk
+  logic [               1:0] new_pair;
+  logic [               1:0] room_pair;
+  logic                      hold_enough_next;
+
+  assign counts[0] = hold_count_q;
+  assign counts[1] = count_beat;
+  assign counts[2] = count_full_row;
+  assign counts[3] = count_full_row_beat;
+  assign counts[4] = beyond_q;
+  assign counts[5] = beyond_beat;
+
+  for (genvar i = 0; i < NumCounts; i++) begin : gen_checks
+    assign new_enough[i] = ({1'b0, counts[i]} >= {1'b0, HoldCountWidth'(load_room)})
+                         || (chunk_len_t'(counts[i]) >= chunk_i.len);
+    assign room[i] = 32'(counts[i]) <= RoomMax;
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : gen_row_checks
+    assign stay_enough[i] = counts[i] >= HoldCountWidth'(row_bytes_q);
+    assign next_enough[i] = (32'(counts[2+i]) >= AxiStrbWidth)
+                          || (chunk_len_t'(counts[2+i]) >= next_left);
+  end
+
+  // Candidate picks
+  always_comb begin
+    if (!ck_valid_q) begin
+      new_pair = new_enough[1:0];
+    end else if (take_bound_q) begin
+      new_pair = new_enough[5:4];
+    end else begin
+      new_pair = new_enough[3:2];
+    end
+    if (!row_fire) begin
+      room_pair = room[1:0];
+    end else if (take_bound_q) begin
+      room_pair = room[5:4];
+    end else begin
+      room_pair = room[3:2];
+    end
+  end
+
+  always_comb begin
+    if (chunk_ready_o) begin
+      hold_enough_next = new_pair[beat_fire];
+    end else if (row_fire) begin
+      hold_enough_next = next_enough[beat_fire];
+    end else begin
+      hold_enough_next = stay_enough[beat_fire];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_enough_q <= 1'b1;
       room_q        <= 1'b1;
     end else begin
-      hold_enough_q <= count_next >= HoldCountWidth'(row_bytes_next);
-      room_q        <= 32'(count_next) <= HoldBytes - BeatBytes;
+      hold_enough_q <= hold_enough_next;
+      room_q        <= room_pair[beat_fire];
     end
   end
 
@@ -417,11 +580,16 @@ module mo_dma_din
   logic     [  BufPtrWidth-1:0] wr_ptr_q;
   logic     [  BufPtrWidth-1:0] rd_ptr_q;
   logic     [BufCountWidth-1:0] rows_avail_q;
+  logic                         rows_avail_any_q;  // rows_avail_q is not zero
   logic                         rd_issue;
   logic                         rd_pending_q;
   wr_beat_t                     buf_wdata;
   wr_beat_t                     buf_rdata;
   logic     [  WCountWidth-1:0] w_count;
+  logic     [BufCountWidth-1:0] rows_free_less;
+  logic     [BufCountWidth-1:0] rows_free_more;
+  logic     [BufCountWidth-1:0] rows_avail_less;
+  logic     [BufCountWidth-1:0] rows_avail_more;
 
   assign buf_wdata.data = row_data;
   assign buf_wdata.strb = row_strb;
@@ -439,15 +607,31 @@ module mo_dma_din
       .wr_data_i(buf_wdata)
   );
 
-  assign rd_issue = (rows_avail_q != '0) && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
+  assign rows_free_less  = rows_free_q - 1'b1;
+  assign rows_free_more  = rows_free_q + 1'b1;
+  assign rows_avail_less = rows_avail_q - 1'b1;
+  assign rows_avail_more = rows_avail_q + 1'b1;
+
+  always_comb begin
+    rows_free_any_next = rows_free_any_q;
+    if (row_write && !rd_issue) begin
+      rows_free_any_next = rows_free_q != BufCountWidth'(1);
+    end else if (rd_issue && !row_write) begin
+      rows_free_any_next = 1'b1;
+    end
+  end
+
+  assign rd_issue = rows_avail_any_q && (32'(w_count) + 32'(rd_pending_q) < WFifoDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q     <= '0;
-      rd_ptr_q     <= '0;
-      rows_free_q  <= BufCountWidth'(BufRows);
-      rows_avail_q <= '0;
-      rd_pending_q <= 1'b0;
+      wr_ptr_q         <= '0;
+      rd_ptr_q         <= '0;
+      rows_free_q      <= BufCountWidth'(BufRows);
+      rows_free_any_q  <= 1'b1;
+      rows_avail_q     <= '0;
+      rows_avail_any_q <= 1'b0;
+      rd_pending_q     <= 1'b0;
     end else begin
       rd_pending_q <= rd_issue;
       if (row_write) begin
@@ -456,8 +640,19 @@ module mo_dma_din
       if (rd_issue) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      rows_free_q  <= rows_free_q - BufCountWidth'(row_write) + BufCountWidth'(rd_issue);
-      rows_avail_q <= rows_avail_q + BufCountWidth'(row_write) - BufCountWidth'(rd_issue);
+
+      // Row counts step by one, so the steps are formed from registers and the
+      // write and read only select them.
+      rows_free_any_q <= rows_free_any_next;
+      if (row_write && !rd_issue) begin
+        rows_free_q      <= rows_free_less;
+        rows_avail_q     <= rows_avail_more;
+        rows_avail_any_q <= 1'b1;
+      end else if (rd_issue && !row_write) begin
+        rows_free_q      <= rows_free_more;
+        rows_avail_q     <= rows_avail_less;
+        rows_avail_any_q <= rows_avail_q != BufCountWidth'(1);
+      end
     end
   end
 
@@ -478,7 +673,49 @@ module mo_dma_din
   );
 
   // BURST HAND-OFF
+  localparam int unsigned BurstDepth = 8;
+
   data_wr_t burst_in;
+  logic     burst_push;
+  logic     burst_pop;
+
+  assign burst_push = chunk_end && !ck_q.drop;
+  assign burst_pop  = burst_valid_o && burst_ready_i;
+
+  // The row handshake reads the queue room from its own register, which follows
+  // the queue count, to keep the count compare off the hold register selects.
+  always_comb begin
+    burst_room_next = burst_room_q;
+    if (burst_push && !burst_pop) begin
+      burst_room_next = 32'(burst_count) != BurstDepth - 1;
+    end else if (burst_pop && !burst_push) begin
+      burst_room_next = 1'b1;
+    end
+  end
+
+  // ROW HANDSHAKE
+  // Each term of the row handshake is taken from its next state, so the
+  // handshake that steers the hold register and the buffer is a flip-flop.
+  logic ck_valid_next;
+  logic drop_next;
+  logic row_ready_next;
+
+  assign ck_valid_next = chunk_ready_o ? chunk_valid_i && !chunk_pass : ck_valid_q;
+  assign drop_next = chunk_ready_o ? chunk_i.drop : ck_q.drop;
+  assign row_ready_next = ck_valid_next && (hold_enough_next || bound_active_next)
+                        && (drop_next || (rows_free_any_next && burst_room_next));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_room_q <= 1'b1;
+      row_ready_q  <= 1'b0;
+      row_hold_q   <= 1'b0;
+    end else begin
+      burst_room_q <= burst_room_next;
+      row_ready_q  <= row_ready_next;
+      row_hold_q   <= row_ready_next;
+    end
+  end
 
   assign burst_in.tag  = ck_q.tag;
   assign burst_in.addr = ck_q.addr;
@@ -486,12 +723,12 @@ module mo_dma_din
 
   mo_fifo #(
       .data_t(data_wr_t),
-      .Depth (8)
+      .Depth (BurstDepth)
   ) u_burst_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (chunk_end && !ck_q.drop),
+      .in_valid_i (burst_push),
       .in_ready_o (burst_in_ready),
       .in_data_i  (burst_in),
       .out_valid_o(burst_valid_o),
@@ -530,6 +767,34 @@ module mo_dma_din
   assert property (pkt_ahead < PktIdxWidth'(4) || pkt_ahead > PktIdxWidth'(5));
   rows_range_a :
   assert property (32'(rows_free_q) + 32'(rows_avail_q) <= BufRows);
+  rows_free_any_a :
+  assert property (rows_free_any_q == (rows_free_q != '0));
+  rows_avail_any_a :
+  assert property (rows_avail_any_q == (rows_avail_q != '0));
+  whole_row_a :
+  assert property (row_fire && !chunk_end |-> take == row_bytes_q);
+  hold_after_row_a :
+  assert property (ck_valid_q |-> hold_after_row == hold_q >> {take, 3'b000});
+  take_bound_a :
+  assert property (ck_valid_q |-> take_bound_q == (bound_active_q
+                                    && ({1'b0, bound_q} < {1'b0, HoldCountWidth'(row_bytes_q)})));
+  shift_copies_a :
+  assert property (ck_valid_q |-> row_shift_q == row_bytes_q && bound_shift_q == bound_q
+                   && place_full_q == count_full_row);
+  row_hold_a :
+  assert property (row_hold_q == row_ready_q);
+  bound_reach_a :
+  assert property (ck_valid_q |-> bound_reach_q == (bound_active_q
+                                     && bound_q <= HoldCountWidth'(row_bytes_q)));
+  row_ready_a :
+  assert property (row_ready_q == (ck_valid_q && (hold_enough_q || bound_active_q)
+                                   && (ck_q.drop || (rows_free_any_q && burst_room_q))));
+  burst_room_a :
+  assert property (burst_room_q == burst_in_ready);
+  beyond_a :
+  assert property (bound_active_q |-> beyond_q == hold_count_q - bound_q);
+  hold_clear_a :
+  assert property (32'(hold_count_q) < HoldBytes |-> hold_q >> {hold_count_q, 3'b000} == '0);
   w_fifo_room_a :
   assert property (rd_pending_q |-> w_in_ready);
   burst_rows_a :

@@ -398,22 +398,40 @@ module mo_dma_list
   end
 
   // LIST CACHE
+  // The cursors' entry requests wait on their own dead flag lookups, so they
+  // never reach the RAM pins. The RAM reads the address of a registered pick
+  // in every cycle, and a request is granted only when its port is picked. A
+  // port that is not picked waits one cycle. An idle pick returns to the Data
+  // Out port, because its first entry read is on the write latency path.
   logic [               1:0] ent_gnt;
   logic [CacheAddrWidth-1:0] ent_rd_addr;
   logic [CacheAddrWidth-1:0] cache_wr_addr;
+  logic                      pick_q;  // port whose address is read
 
-  assign ent_gnt[0] = ent_req_i[0];
-  assign ent_gnt[1] = ent_req_i[1] && !ent_req_i[0];
+  assign ent_gnt[0] = ent_req_i[0] && !pick_q;
+  assign ent_gnt[1] = ent_req_i[1] && pick_q;
   assign ent_gnt_o = ent_gnt;
-  assign ent_rd_addr = ent_gnt[0] ? ent_addr_i[0] : ent_addr_i[1];
+  assign ent_rd_addr = pick_q ? ent_addr_i[1] : ent_addr_i[0];
   assign cache_wr_addr = {TagIdxWidth'(list_beat_i.tag), list_beat_i.slot};
+
+  // A granted cursor steps to its entry in the next cycle, so when both ports
+  // ask the pick turns to the other one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q <= 1'b1;
+    end else if (ent_req_i[0] && ent_req_i[1]) begin
+      pick_q <= !pick_q;
+    end else begin
+      pick_q <= !ent_req_i[0];
+    end
+  end
 
   mo_ram_2p #(
       .Width(EntryWidth),
       .Depth(NumTags * CacheSlots)
   ) u_cache_ram (
       .clk_i    (clk_i),
-      .rd_req_i (|ent_gnt),
+      .rd_req_i (1'b1),
       .rd_addr_i(ent_rd_addr),
       .rd_data_o(ent_data_o),
       .wr_req_i (list_beat_valid_i),
@@ -504,6 +522,10 @@ module mo_dma_list
   assert property (go_land |-> go_reserved_q != '0);
   ent_one_grant_a :
   assert property ($onehot0(ent_gnt));
+  ent_wait_a :
+  assert property (ent_req_i[0] && !ent_gnt[0] ##1 ent_req_i[0] |-> ent_gnt[0]);
+  ent_wait_dout_a :
+  assert property (ent_req_i[1] && !ent_gnt[1] ##1 ent_req_i[1] && !ent_req_i[0] |-> ent_gnt[1]);
   list_req_stable_a :
   assert property (list_req_valid_o && !list_req_ready_i |=> list_req_valid_o && $stable(
       list_req_o
