@@ -43,7 +43,11 @@ if {[llength $kept] > 0} {
 
 # Buffer trees are built here, although placement removes and rebuilds them,
 # so that the timing reports of this netlist do not show unbuffered fan-out.
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# The netlist is built for 92% of the period. Built for the whole period, it
+# met the synthesizer's own layout estimate by a few ps while the timing
+# reports of the written netlist missed by up to 70 ps, on paths that moved
+# with every change of the text. The reports still time the full period.
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.92}
 
 read_sdc $sdc
 
