@@ -430,3 +430,44 @@ each fix was checked by the test that found it.
        into busy.
      - ``query_write_early_answer`` (failed before the fix);
        ``busy_after_answer_a`` and ``list_after_answer_a``
+   * - T-6
+     - The whole design misses 600 MHz in synthesis. The synthesizer meets
+       its own layout estimate by a few ps, while the timing reports of the
+       written netlist miss by 30 to 90 ps, on paths that move to another unit
+       with every change of the RTL (the command timer's hit index to the
+       per-tag error codes, then the DMA cursors' 32-bit subtracts, the RTT
+       buffer, the receive grant counters).
+     - serious
+     - Every path under 150 ps in two whole-design runs was restructured in
+       the RTL (one-hot timer hits, precomputed cursor and RTT sums, copies
+       and one-hot selects of wide fan-out registers, registered unit inputs),
+       and the netlist is built for 92% of the period. The clock and every
+       report keep the full period.
+     - ``make synth-check``, part of ``make ci``
+   * - T-7
+     - ``mo_dma`` laid out alone misses setup from its allocation input
+       through the tag decode to the list wait bits.
+     - moderate
+     - The allocation is registered at the DMA input, with a copy for each
+       consumer, and busy is held by the registered copy in the cycle before
+       the wait bit is set.
+     - ``make pnr-unit UNIT=dma``; ``alloc_reuse_fast``
+   * - T-8
+     - A data command allocated from the prefetch buffer while the device is
+       lost reads no scatter list and goes straight to release. No test ran
+       this path.
+     - minor
+     - None needed. The new test passes on the release 1.0 RTL.
+     - ``device_lost_prefetch``
+   * - T-9
+     - With descriptor and response traffic on other queues, the first Data
+       Out beat of some RTTs leaves 241 to 254 cycles after the RTT (target
+       175) at seeds other than those in the test list. The RTT waits in the
+       receive parser behind answers whose response buffer bursts find all
+       16 write IDs taken.
+     - serious
+     - Data and response buffer bursts take AW ahead of completion entries,
+       and a 16-entry burst queue ahead of the write ID table takes bursts
+       before they have an ID, so a run of answers no longer holds the
+       parser.
+     - ``perf_write_latency_busy`` seeds 1 to 6, both memory orders
