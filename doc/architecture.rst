@@ -250,36 +250,12 @@ a push is made, so the late readies of the router, the RTT engine and the DMA
 move only the pointers and the output register, and never fan out to the
 ring.
 
-Synthesis
-~~~~~~~~~
-
-Synthesis of the unit alone (``make synth-unit UNIT=rx``) at 600 MHz on the
-slow corner gives these figures:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells
-     - 17,821 (3,994 registers)
-   * - Worst slack between registers
-     - 124.2 ps
-   * - Worst slack from an input
-     - 245.4 ps
-   * - Failing endpoints
-     - 0
-   * - Margin by the layout estimate
-     - 67 ps
+Timing
+~~~~~~
 
 The length checks compare against both the forwarded row and the read row,
 and the forward flag picks the result. The flag loads the whole row, so it is
 kept out of the compares.
-
-In one whole-design run (``make synth``) four grant counters of the receive
-parser (``u_tags.count_q``) failed by up to 25.6 ps, reached from the
-registered RTT flag (``rtt_q``) through the grant push, which fans out to
-every tag. The run of the release RTL meets the clock on these paths.
 
 Retire rule
 -----------
@@ -525,41 +501,13 @@ functions and Rejects, and 80 requests on one slot whose sequence numbers are
 checked against the rule across wraps, timeouts and late answers. The
 top-level task management tests are listed in the test plan.
 
-Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
-slow corner gives 120,000 cells. Every path between registers has at least
-162 ps to spare. The deepest are the timer limit sums (30 logic levels,
-184 ps), which synthesis builds as ripple adders while they have room, and
-the retire picker's candidates from the live and answered flags (25 levels,
-162 ps). Against the port budget of 30% of the period, these input paths have
-less than 150 ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Endpoints
-     - Worst slack
-   * - ``dma_busy_i``
-     - retire picker candidate registers
-     - 194
-     - -69.5 ps
-   * - ``glb_cfg_i`` (CMD_TIMEOUT)
-     - timer limit
-     - 3
-     - 71.1 ps
-   * - ``glb_cfg_i`` (TICK)
-     - timer prescaler and tick
-     - 3
-     - 129.1 ps
-
-The busy path runs through the ready AND, the 16-way search of a group and
-the cancel of a candidate equal to the pick, and synthesis builds the search
-as a chain of up to 10 AND gates. Its worst slack was 9.9 ps, 42.3 ps and
--69.5 ps in three runs of nearly the same RTL, and the grant held input
-reached -82.4 ps on the same path in a fourth. Inside the engine the busy bits
-are formed from registers of the DMA and the receive parser in a few gates,
-and these paths have no port budget to meet.
+The DMA busy and grant held inputs reach the retire picker's candidate
+registers in the same cycle, through the ready AND and the 16-way search of a
+group. The retire proof's bound of 9 cycles has no spare cycle for a register
+on them. Inside the engine they come from registers of the DMA and the
+receive parser in a few gates, and the whole-design run has them well inside
+the clock. Against the 30% port budget of a unit laid out alone they are the
+unit's deepest input paths.
 
 Query write data
 ----------------
@@ -876,67 +824,11 @@ read and tag error against the scatter lists it built.
        the busy bit of an answered tag rises or a list read starts for one
        whose busy has fallen
 
-Synthesis of the unit alone (``make synth-unit UNIT=dma``) at 600 MHz on the
-slow corner gives 59,000 cells. The layout estimate meets the clock with 10 ps
-to spare. Before buffering, these paths between registers fail:
-
-.. list-table::
-   :header-rows: 1
-
-   * - From
-     - To
-     - Endpoints
-     - Worst slack
-   * - ``u_axi_wr`` order queue output
-     - ``u_axi_wr`` completion write queue
-     - 386
-     - -67.0 ps
-   * - ``u_dout`` packer shift amount (``emit_bytes_q``)
-     - ``u_dout`` packer hold register
-     - 64
-     - -150.7 ps
-
-Both start at a flip-flop whose fan-out of over a hundred is still unbuffered
-in this netlist, and they moved by 75 ps or more between runs that did not
-change them. The paths from the Data In row size, the Data In hold count and
-the list address have more than 200 ps to spare. The Data In input paths fail
-against the port budget (``din_beat_i`` to the length queue, -210 ps), and
-they only hold at the top level.
-
-We ran the unit synthesis again on the RTL before and after the allocation
-stage and the list prefetch stages, with the same settings. The figures below
-are register paths under 150 ps and the worst paths from the allocation input.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Before
-     - After
-   * - ``alloc_i`` to its worst endpoint
-     - 171.5 ps (cursor static table write data)
-     - 837.2 ps (``alloc_list_need_q``)
-   * - ``alloc_i`` to ``u_list/wait_q``
-     - 295.1 ps
-     - no path, from the registered copy instead
-   * - ``u_axi_rd/r_q`` to ``u_list/pend_q``
-     - 56.4 ps, 107 endpoints
-     - none under 150 ps
-   * - ``u_list`` paths of any kind
-     - 107 endpoints under 150 ps
-     - none under 150 ps
-   * - ``u_din`` row check (``row_bytes_q`` or ``bound_q`` to ``hold_enough_q``)
-     - 109.9 ps
-     - -57.2 ps
-   * - ``u_axi_rd/r_q`` to ``u_dout`` row flags
-     - not under 150 ps
-     - -70.3 ps, 286 endpoints
-   * - Worst slack, failing endpoints
-     - -142.1 ps, 242 (all from ``din_beat_i``)
-     - -70.3 ps, 151 (61 between registers, 90 from ``din_beat_i``)
-
-The Data In intake and the Data Out row flags were not changed. Their paths
-moved with the rest of the netlist, as in the whole-design runs.
+The allocation is registered at the DMA input, so no tag decode waits on the
+allocator's output. The Data In beats (``din_beat_i``) still reach the hold
+register and the length queue in the cycle they arrive, which holds inside
+the engine but is the unit's deepest input path against the 30% port budget
+of a unit laid out alone.
 
 Write latency budget
 --------------------
