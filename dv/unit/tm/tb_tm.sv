@@ -830,6 +830,26 @@ module tb_tm;
     if (aborting[20] || answered[20]) fail("the reused tag was aborted or answered");
   endtask
 
+  // A Query starts its ladder at Target Reset. Its own response arrives while
+  // the reset is out, so the failed reset ends the ladder without device lost.
+  task automatic test_esc_answered_in_target();
+    int at;
+    int done_at;
+    glb_cfg.cmd_timeout = 15'd2;
+    alloc_tag(36, 9, 16'h3636, 5, DescQuery);
+    at = cycle;
+    send_cmd(36);
+    expect_req(EscSlot, TmTargetReset, 0, 0, 0, at, 4 * 256 + WalkBound);
+    answer_tag(36);
+    respond(EscSlot, 0, 1'b0, TmFunctionFailed);
+    expect_cpl(EscSlot, TmTargetReset, 9, 16'h3636, TmFunctionFailed, 100, done_at);
+    expect_retired(36, AnsDevice, 100);
+    wait_cycles(20);
+    if (fatal) fail("device lost after the escalated tag was answered");
+    if (has_err(ErrDeviceLost, 1'b0, 0)) fail("device lost logged after the tag was answered");
+    if (req_q.size() != 0) fail("the ladder went on after its tag was answered");
+  endtask
+
   function automatic int err_cycle(err_code_e code, int tag);
     foreach (err_q[i]) begin
       if (err_q[i].code == code && err_q[i].tag_valid && err_q[i].tag == tag_t'(tag))
@@ -916,6 +936,7 @@ module tb_tm;
       "tm_unit_invalid_reject": test_invalid_reject();
       "tm_unit_seq_wrap": test_seq_wrap();
       "tm_unit_esc_tag_reused": test_esc_tag_reused();
+      "tm_unit_esc_answered_in_target": test_esc_answered_in_target();
       "tm_unit_held_cleared": test_held_cleared();
       "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
