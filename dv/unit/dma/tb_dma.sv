@@ -511,6 +511,7 @@ module tb_dma;
       1: return $urandom_range(1200, 100);
       2: return 512;
       3: return 4096;
+      5: return 64;
       default: return $urandom_range(9000, 1);
     endcase
   endfunction
@@ -1467,6 +1468,94 @@ module tb_dma;
     $display("[%0d] cut list probe: 8 faults under missing bytes reported", cycle);
   endtask
 
+  // A packet of tag A is cut where its request has just used up the second
+  // group of 64-byte entries, so the third group is still being read when the
+  // background walk over the missing bytes starts. A packet of tag B arriving
+  // then must get the cursor at once, not after the slow list read.
+  task automatic walk_yield_probe();
+    cmd_t ca = new;
+    cmd_t cb = new;
+    alloc_t a;
+    int tag_a;
+    int tag_b;
+    int go_a;
+    int go_b;
+    int sent;
+    longint unsigned stall;
+    lat_min = 2000;
+    lat_max = 2000;
+    ready_pct = 100;
+    din_gap_pct = 0;
+    tag_a = free_tags.pop_front();
+    tag_b = free_tags.pop_front();
+    go_a = go_count[tag_a];
+    go_b = go_count[tag_b];
+    make_cmd(ca, tag_a, 1, 2048, FaultNone, 5);
+    make_cmd(cb, tag_b, 1, 4096, FaultNone, 2);
+    a = '0;
+    a.kind = DescScsi;
+    a.dir = DirRead;
+    a.tag = tag_t'(tag_a);
+    a.exp_len = 2048;
+    a.list_addr = ca.list_addr;
+    a.list_count = 16'(ca.entry_len.size());
+    tag_live[tag_a] = 1;
+    alloc_q.push_back(a);
+    a.tag = tag_t'(tag_b);
+    a.exp_len = 4096;
+    a.list_addr = cb.list_addr;
+    a.list_count = 16'(cb.entry_len.size());
+    tag_live[tag_b] = 1;
+    alloc_q.push_back(a);
+    while (go_count[tag_a] == go_a || go_count[tag_b] == go_b) @(posedge clk);
+
+    // Cut where the list crosses its second 64-byte line, so the request of A
+    // waits there for the next group read when the end of the packet is seen
+    sent = 64 * (4 + (64 - int'(ca.list_addr % 64)) / 16);
+    send_din(tag_a, DinData, 0, 1024, ca, 1'b1, sent);
+    while (beat_q.size() != 0) @(posedge clk);
+    wait_cycles(600);
+
+    // Tag B while the walk waits for the third group. That read keeps its long
+    // latency, and the writes of B are made fast so they never hold B.
+    lat_min = 20;
+    lat_max = 20;
+    send_din(tag_b, DinData, 0, 4096, cb, 1'b1);
+    stall = 0;
+    while (beat_q.size() != 0) begin
+      @(posedge clk);
+      if (din_beat_valid && !din_beat_ready) stall++;
+    end
+    $display("[%0d] walk yield probe: %0d stalled cycles on a packet behind a waiting walk", cycle,
+             stall);
+    if (stall > 16) fail("receive stream held by a background walk waiting for list entries");
+
+    send_din(tag_a, DinData, 1024, 1024, ca, 1'b1);
+    while (beat_q.size() != 0 || busy[tag_a] || busy[tag_b]) @(posedge clk);
+    wait_cycles(20);
+    for (int i = 0; i < 2048; i++) begin
+      if (i >= sent && i < 1024) begin
+        if (mem_byte(ca.host[i]) != pattern(ca.host[i])) begin
+          fail($sformatf("cut packet wrote offset %0d", i));
+          break;
+        end
+      end else if (mem_byte(ca.host[i]) != expect_mem[ca.host[i]]) begin
+        fail($sformatf("tag %0d offset %0d not written", tag_a, i));
+        break;
+      end
+    end
+    for (int i = 0; i < 4096; i++) begin
+      if (mem_byte(cb.host[i]) != expect_mem[cb.host[i]]) begin
+        fail($sformatf("tag %0d offset %0d not written", tag_b, i));
+        break;
+      end
+    end
+    tag_live[tag_a] = 0;
+    tag_live[tag_b] = 0;
+    free_tags.push_back(tag_a);
+    free_tags.push_back(tag_b);
+  endtask
+
   // Lists and buffers that cross 4 GiB and 256 TiB lines, so the upper
   // address parts of the list fetcher and the cursors carry.
   task automatic high_addr_probe();
@@ -1610,6 +1699,9 @@ module tb_dma;
       default_settings();
       cut_pct = 40;
       random_phase("cut Data In over list faults", 150, 24, 1, 12000, 3000, 40);
+    end else if (test_name == "dma_walk_yield") begin
+      walk_yield_probe();
+      default_settings();
     end else if (test_name == "dma_dout_answer") begin
       dout_answer_probe(12);
       fork
