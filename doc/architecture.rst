@@ -520,10 +520,11 @@ What was run
 The unit testbench in ``dv/unit/tm`` drives the unit alone at 256 tags with
 directed cases: a Logical Unit Reset over a full table, seven slots joining
 one walk, Abort Task races, a failed abort after a dropped RTT, request
-timeouts with late answers, the full ladder to the fatal state, unknown
-functions and Rejects, and 80 requests on one slot whose sequence numbers are
-checked against the rule across wraps, timeouts and late answers. The
-top-level task management tests are listed in the test plan.
+timeouts with late answers, the full ladder to the fatal state, a failed
+Target Reset that ends the ladder because its tag was answered meanwhile,
+unknown functions and Rejects, and 80 requests on one slot whose sequence
+numbers are checked against the rule across wraps, timeouts and late answers.
+The top-level task management tests are listed in the test plan.
 
 Synthesis of the unit alone (``make synth-unit UNIT=tm``) at 600 MHz on the
 slow corner gives 120,000 cells. Every path between registers has at least
@@ -864,6 +865,11 @@ read and tag error against the scatter lists it built.
      - eight reads whose last packet is cut above a list fault, each of
        which must report 0x25 once before busy falls, then random traffic
        with cuts over list faults
+   * - ``dma_walk_yield``
+     - a Data In cut where its request waits for a slow group read, so the
+       background walk over the missing bytes waits too. The next read's
+       packet may stall at most 16 cycles, because the walk must hand the
+       cursor back at once
    * - ``dma_high_addr``
      - lists and buffers that cross 4 GiB and 256 TiB lines
    * - ``dma_perf``
