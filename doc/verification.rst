@@ -496,6 +496,7 @@ RTL of the commit above     ``read_96k`` 13,242 73       test passed, X check fa
 Later RTL, W last bit reset ``tur``      840    36       passed
 Later RTL, W last bit reset ``read_96k`` 13,242 210      passed
 Release 1.0 RTL             ``tur``      840    24       passed
+Release 1.1 RTL             ``tur``      845    18       passed
 =========================== ============ ====== ======== ===========================
 
 On the first netlist ``axi_req_o.w.last`` was unknown from reset until the
@@ -503,9 +504,9 @@ first W beat (343 of 830 cycles after reset in ``tur``), because the DMA's two W
 output slots had no reset. Every other control output was known. The last two
 rows are a netlist of later RTL in which the slots keep ``last`` in reset
 flip-flops, and both tests pass there with no unknown control output.
-The last row is the netlist of the release's ``make synth`` run, in which all
-46 control outputs were unknown before the first reset and known on all 830
-cycles after it.
+The last two rows are the netlists of the two releases' ``make synth`` runs.
+In each, all 46 control outputs were unknown before the first reset and known
+on every cycle after it (830 and 835 cycles).
 
 Layout by unit
 ~~~~~~~~~~~~~~
