@@ -403,6 +403,16 @@ not be run. A build error is no kill, and the testbench's cycle watchdog is
 one. The mutant runs start beside the runs of the unmutated design, and a
 mutant whose test fails on the unmutated design is reported as not run.
 
+For release 1.1 the RTL of every unit changed. Twenty-two rows kept their
+text at a new line and had their line numbers followed. Five rows (m003,
+m007, m015, m024 and m026) left the table because their lines were
+rewritten, and ``draw.py --count 5`` drew m032 to m036 in their place, two in
+control logic and three in data, so the table now holds 14 control and 16
+data rows. Three of the new rows survived their drawn tests: m034 is killed
+by ``tm_escalation_fatal``, and m032 and m033 got new unit tests
+(``tm_unit_esc_answered_in_target`` and ``dma_walk_yield``) that pass on the
+design and fail on the mutant.
+
 A survivor is waived only when eqy proves it equivalent. ``make
 mutant-equiv`` copies ``rtl/`` twice, applies the mutant's row to the second
 copy and runs eqy on the mutated module from its ``.eqy`` file in

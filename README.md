@@ -9,9 +9,10 @@ has answered and every data write has been acknowledged. It targets 600 MHz
 on ASAP7. The header encoding is our own, built from the field list of the
 reference material, and the engine claims no JEDEC conformance.
 
-This is release 1.0 of the engine, and its VERSION register reads
-0x00010000. The figures of the release are under Measured results and
-Sign-off, and the targets it still misses are in the known issues.
+This is release 1.1 of the engine, and its VERSION register reads
+0x00010001. It meets 600 MHz in whole-design synthesis, every unit passes
+layout at both corners, and the AXI4 manager keeps 16 reads outstanding. The
+figures of the release are under Measured results and Sign-off.
 
 ```
               AXI4-Lite                                  irq_o (one per CQ)
@@ -47,6 +48,9 @@ Sign-off, and the targets it still misses are in the known issues.
   forwarded between back-to-back UPIUs of one tag.
 - Scatter lists at any byte alignment, transfers of 0 bytes to 32 MiB, bursts
   split at entry ends, 256 bytes, 4 KiB and every Data In packet end.
+- 16 AXI4 reads outstanding (10 Data Out and 6 descriptor and list read IDs)
+  and 16 writes, with data and response buffer bursts queued ahead of the
+  write IDs so a run of answers never holds the receive stream.
 - 32 grants across tags, 1 to 4 per tag, Data Out segments up to DOUT_SEG,
   an 8 KiB Data Out buffer, grants of answered tags discarded.
 - Response buffers holding the answer UPIU and its sense data, written before
@@ -81,8 +85,8 @@ Sign-off, and the targets it still misses are in the known issues.
 ## Build and test
 
 The test command is `make ci`, which runs `lint`, `elab`, `formal`,
-`coverage`, `mutants` and the second simulator's part of `test` side by side
-in one set of `JOBS` slots. The instrumented run of the unit and top-level
+`coverage`, `mutants`, `synth-check` and the second simulator's part of
+`test` side by side in one set of `JOBS` slots. The instrumented run of the unit and top-level
 test lists in `coverage` is also their Verilator test run, so a failing test
 fails `make ci`. CI runs `bash .ci/run`, which installs the Debian packages it
 needs and checks that every tool is on the path before it calls `make ci`.
@@ -98,6 +102,7 @@ needs and checks that every tool is on the path before it calls `make ci`.
 | `make mutant-equiv` | the equivalence proof of each waived mutant (outside CI) |
 | `make run TEST=name SEED=n` | one top-level test |
 | `make synth` | synthesis of the whole design at 600 MHz on ASAP7, slow corner |
+| `make synth-check` | the same, failing on any endpoint that misses the clock or on a report it cannot read |
 | `make equiv-units`, `make gate-test` | sign-off runs outside CI: equivalence by unit, the gate netlist in one top-level test (`doc/verification.rst`) |
 | `make pnr` | layout of every unit alone, each with the equivalence check of its routed netlist, and the table of results (outside CI) |
 | `make pnr-unit UNIT=rx` | the same for one unit |
