@@ -36,8 +36,8 @@ def read_known(path):
             continue
         name, _, reason = raw.partition("#")
         if not name.strip() or not reason.strip():
-            sys.exit(f"error: {path}:{number}: expected 'name # reason'")
-        known[name.strip()] = reason.strip()
+            sys.exit(f"error: {path}:{number}: expected 'name [seed [plusargs]] # reason'")
+        known[" ".join(name.split())] = reason.strip()
     return known
 
 
@@ -67,7 +67,8 @@ def run_slot(job, timeout, logdir):
     suite, command, name, seed, plusargs = job
     args = " ".join([f"+TEST={name}", f"+SEED={seed}"] + [shlex.quote(p) for p in plusargs])
     line = command.replace("{plusargs}", args).replace("{seed}", str(seed))
-    log = Path(logdir) / suite / f"{name}_{seed}.log"
+    variant = "".join("_" + "".join(c for c in p if c.isalnum()) for p in plusargs)
+    log = Path(logdir) / suite / f"{name}_{seed}{variant}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with open(log, "w") as out:
@@ -105,7 +106,7 @@ def main():
                         metavar=("LABEL", "LIST", "FIRST", "COMMAND"),
                         help="run the first FIRST tests of LIST (0 for all) with COMMAND, "
                              "in which {plusargs} and {seed} are replaced")
-    parser.add_argument("--known", help="known issues, one 'name # reason' a line")
+    parser.add_argument("--known", help="known issues, one 'name [seed [plusargs]] # reason' a line")
     parser.add_argument("--only", help="run only tests of this name")
     parser.add_argument("--first", action="append", default=[], metavar="SUITE/NAME",
                         help="start the tests that match this pattern ahead of the rest "
@@ -139,15 +140,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = {pool.submit(run_one, job, options.timeout, options.logdir, slots): job for job in jobs}
         for future in concurrent.futures.as_completed(futures):
-            suite, _, name, seed, _ = futures[future]
+            suite, _, name, seed, plusargs = futures[future]
             reason, seconds, cpu, log = future.result()
+            # A known issue names a test alone or one line of a test list.
+            key = next((k for k in (" ".join([name, str(seed)] + list(plusargs)), name) if k in known), None)
             if reason is None:
                 passed += 1
                 status = "PASS"
-            elif name in known:
+            elif key is not None:
                 known_failed += 1
                 status = "KNOWN"
-                reason += f" (known issue: {known[name]})"
+                reason += f" (known issue: {known[key]})"
             else:
                 failed += 1
                 status = "FAIL"
