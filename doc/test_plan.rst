@@ -263,14 +263,8 @@ tests that reach them in the last full run.
        ``dout_read_error``, ``descriptor_checks``, the task management
        tests, ``late_traffic``, ``list_entry_errors``
 
-The last coverage run reached 92 of the 96 points. One of the four it
-missed, ``err_list_entry_c``, belongs to ``list_entry_errors``, which failed
-then and passes now. The test reads 0x25 back from ERR_LOG, the condition of
-the point, but coverage has not been run again since. The other three are
-listed with their reasons in ``dv/coverage/known_misses``:
-
-- ``axi_reads_full_c``. ``axi_reads_full`` failed on it then, with at most 9
-  Data Out reads open. It passes now, but coverage has not been run again.
+The coverage run of release 1.1 reached 94 of the 96 points. The other two
+are listed with their reasons in ``dv/coverage/known_misses``:
 
 - ``rx_data_in_32mib_end_c`` and ``tx_data_out_32mib_end_c``. Only
   ``xfer_32mib`` moves 32 MiB. It needs 4.7 million cycles, so it runs in the

@@ -361,32 +361,27 @@ takes about 25 s of CPU time.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one ``make coverage JOBS=2`` run on a shared
-8-core machine. It took 24 minutes: 11 to build the instrumented top level
-and the unit benches, and 13 for the 107 runs. 105 runs passed. The other two,
-``axi_reads_full`` and ``list_entry_errors``, failed on the engine and left
-no coverage data. ``list_entry_errors`` passes since the response buffer is
-written after 0x25, but the coverage run has not been repeated.
+The figures below come from the coverage run of one ``bash .ci/run`` of the
+release 1.1 RTL on 8 cores. 130 runs passed and one failed
+(``perf_write_latency_busy`` at seed 4, now a known issue), whose points are
+left out of the score.
 
 ============ ================ ======================================
 Measure      Result           Target
 ============ ================ ======================================
-Lines        1,534 of 1,568   at least 90%
-             (97.8%)
-Branches     1,453 of 1,501   at least 90%
-             (96.8%)
-Cover points 92 of 96         every point hit or in ``known_misses``
+Lines        1,863 of 1,889   at least 90%
+             (98.6%)
+Branches     1,686 of 1,731   at least 90%
+             (97.4%)
+Cover points 94 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 
-The four points that were missed are described in the cover-point table of
-``doc/test_plan.rst``. The two 32 MiB points stay in
-``dv/coverage/known_misses``, and ``err_list_entry_c`` and
-``axi_reads_full_c`` left it when their tests passed. The 32 MiB points need
-``xfer_32mib``, which runs in the second simulator only and was not part of
-this run. We ran it once alone on the instrumented top level, outside
-``make coverage``. It passed in 26 minutes (4.7 million cycles) and hit both
-32 MiB points, but not 16 reads outstanding. The least covered files are ``mo_sqf_buf.sv`` (81.2% of lines) and
-``mo_rtt.sv`` (84.9%). No exclusion was added.
+The two points that were missed are the 32 MiB points of
+``dv/coverage/known_misses``. They need ``xfer_32mib``, which runs in the
+second simulator only and was not part of this run. An earlier run of it
+alone on the instrumented top level passed in 26 minutes (4.7 million cycles)
+and hit both. ``axi_reads_full_c`` is hit now. The least covered file is
+``mo_sqf_buf.sv`` (81.2% of lines). No exclusion was added.
 
 Mutants
 -------
@@ -560,37 +555,31 @@ Settings in ``syn/config.mk`` for the unit layouts:
   the final report. It changes nothing in the layout.
 
 The table is the output of ``make pnr-table`` after one ``make pnr-unit`` run
-of every unit on the release RTL, nine runs side by side with 1 or 2 threads
-each on the shared 8-core machine, so the layout times are long. Slacks are
+of every unit on the release 1.1 RTL, nine runs side by side with 1 or 2
+threads each on the 8-core machine, so the layout times are long. Slacks are
 in picoseconds. Cells are those of the unit's synthesis, and placed cells
 count every standard cell of the final layout, taps, tie cells and buffers
-included, and fillers left out. The ``mo_dma`` row is read from the log and
-the corner report of its run, because a second attempt wrote over its layout
-folder.
+included, and fillers left out.
 
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
 Unit        Cells   Placed  Macros Setup WC Setup BC Hold WC Hold BC DRC Antenna Unrouted Routed netlist Layout (s) Result
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
-``mo_regs`` 39,769  58,263  0      307.0    469.3    50.7    15.0    0   0       0        equivalent     1,026      pass
-``mo_cpl``  30,925  42,119  4      337.2    494.8    60.4    15.9    0   0       0        equivalent     955        pass
-``mo_sqf``  25,895  33,619  0      439.8    847.1    45.0    18.3    0   0       0        equivalent     920        pass
-``mo_tag``  10,496  15,488  3      405.7    550.8    22.1    7.9     0   0       0        equivalent     465        pass
-``mo_tx``   4,478   6,179   0      353.9    489.9    8.4     20.6    0   0       0        equivalent     410        pass
-``mo_rx``   17,821  22,514  2      427.3    878.6    44.6    14.7    0   0       0        equivalent     867        pass
-``mo_dma``  61,504  104,245 59     -23.3    369.4    11.9    4.7     0   0       0        equivalent     1,391      FAIL
-``mo_rtt``  25,865  33,326  1      196.4    484.6    37.4    12.6    0   0       0        equivalent     902        pass
-``mo_tm``   115,906 145,334 0      17.9     529.9    44.9    11.6    0   0       0        equivalent     1,421      pass
+``mo_regs`` 37,446  55,002  0      457.9    540.4    43.8    13.6    0   0       0        equivalent     1,183      pass
+``mo_cpl``  35,220  49,761  4      371.4    496.2    39.8    8.5     0   0       0        equivalent     1,016      pass
+``mo_sqf``  26,715  34,328  0      566.0    876.9    36.2    18.4    0   0       0        equivalent     476        pass
+``mo_tag``  10,365  14,541  3      497.7    563.1    34.8    19.9    0   0       0        equivalent     201        pass
+``mo_tx``   4,556   6,512   0      332.9    480.3    16.8    19.5    0   0       0        equivalent     173        pass
+``mo_rx``   18,127  22,594  2      538.5    861.0    44.2    14.1    0   0       0        equivalent     394        pass
+``mo_dma``  69,467  105,550 59     16.2     344.6    54.9    8.6     0   0       0        equivalent     1,346      pass
+``mo_rtt``  26,644  33,553  1      288.4    541.7    28.2    12.7    0   0       0        equivalent     446        pass
+``mo_tm``   120,932 152,344 0      116.1    524.5    44.0    11.3    0   0       0        equivalent     1,398      pass
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
 
-Eight units pass. ``mo_dma`` routes cleanly and its routed netlist is
-equivalent, but setup at WC fails by 23.3 ps on 6 endpoints, all from the
-allocation input (``alloc_i``) through the tag decode to the list wait bits
-(``u_list/wait_q``) that hold a tag's busy bit from allocation to its first
-list read. The input carries the chip-level budget of 30% of the period. A
-second attempt with a 5 ps hold margin gave -29.5 ps. The same unit passed
-on the RTL before the wait bits were added, with worst setup slack 36.2 ps
-and worst hold slack 2.6 ps. ``mo_tm`` passes with 17.9 ps of setup slack at
-WC, the least of the passing units.
+Every unit passes. ``mo_dma`` has the least setup slack at WC (16.2 ps), on
+the path from its Data In beat input to the Data In hold register, which
+carries the chip-level input budget of 30% of the period. Release 1.0 failed
+here by 23.3 ps, from the allocation input to the list wait bits, before the
+allocation was registered at the DMA input. ``mo_tm`` has 116.1 ps.
 
 Not run
 ~~~~~~~
