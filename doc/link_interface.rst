@@ -1,0 +1,660 @@
+Link-layer engine: interface specification
+==========================================
+
+``mo_link`` sits between the transport and a PHY adapter. It carries the
+transport's UPIU packets over a lossy PHY exactly once and in order. Each
+packet is cut into sequence-numbered frames, each frame is kept in a replay
+buffer until the peer acknowledges it, and the peer's cumulative credit limits
+what is sent. On the receive side every frame is checked, good in-order frames
+are passed up as the original packets, and acknowledgments and credit are
+returned. Two ``mo_link`` instances facing each other over a channel that
+drops, corrupts or delays words (but keeps their order) deliver every packet
+once and in order while the link stays up.
+
+The frame format, control words and handshake are our own. No link-layer
+standard is followed or claimed.
+
+The block is usable alone. It needs the common parts of the repository (FIFO,
+RAM wrappers, skid buffer) and its own package ``mo_link_pkg``, and nothing of
+the transport engine.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk_i`` (600 MHz target on ASAP7). ``rst_ni`` is an
+asynchronous active-low reset of the whole block, released synchronously by
+the integrator. While it is low no port accepts or offers a transfer: the
+upper transmit ready, upper receive valid, PHY transmit valid, every AXI4-Lite
+ready and valid and ``irq_o`` are low. Words on the PHY receive port during
+reset are lost. The first cycle after reset is a normal cycle in which the
+register port may be used. Reset returns every register to its reset value and
+the link to Down. There is no other reset domain.
+
+A reset of one end alone is seen by the other end as a restart of its peer
+(see Link states). Packets in flight at that moment are lost on both sides and
+counted.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``axil_req_i``, ``axil_rsp_o``
+     - in, out
+     - struct
+     - AXI4-Lite subordinate, 32-bit data, for the register map
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, any enabled cause set
+   * - ``up_tx_data_i``, ``up_tx_keep_i``, ``up_tx_last_i``,
+       ``up_tx_valid_i``, ``up_tx_ready_o``
+     - in
+     - 64 + 8 + 1
+     - upper transmit stream, packets from the transport
+   * - ``up_rx_data_o``, ``up_rx_keep_o``, ``up_rx_last_o``,
+       ``up_rx_valid_o``, ``up_rx_ready_i``
+     - out
+     - 64 + 8 + 1
+     - upper receive stream, packets to the transport
+   * - ``phy_tx_data_o``, ``phy_tx_ctrl_o``, ``phy_tx_valid_o``,
+       ``phy_tx_ready_i``
+     - out
+     - 64 + 1
+     - PHY transmit, one word per handshake
+   * - ``phy_rx_data_i``, ``phy_rx_ctrl_i``, ``phy_rx_err_i``,
+       ``phy_rx_valid_i``
+     - in
+     - 64 + 1 + 1
+     - PHY receive, one word per cycle with ``valid`` high, no ready
+
+The AXI4-Lite request and response are structs passed as type parameters.
+Their default types (``mo_link_pkg::axil_req_t`` and ``axil_rsp_t``) carry the
+usual AXI4-Lite channel signals with a 12-bit address.
+
+Upper streams
+~~~~~~~~~~~~~
+
+Both upper streams carry one packet per ``last`` with valid-ready handshakes,
+as the transport's link streams do. Byte 0 of a packet is in ``data[7:0]`` of
+its first beat. ``keep`` is all ones on every beat but the last. On the last
+beat it is a mask of the low bytes, from ``0x01`` to ``0xFF``, and the packet's
+length is 8 times the number of earlier beats plus the number of bytes in the
+mask (the position of its highest set bit plus one). ``keep`` is ignored on
+beats other than the last, and a last beat with ``keep`` zero is carried as
+eight bytes. Packets may be from 1 byte to any length, 32 KiB in the tests.
+The transmitter of a stream holds its data stable while valid is high and
+ready is low, and may drop valid between beats.
+
+The upper receive stream delivers the packets that the peer's upper transmit
+stream took, byte for byte, with ``keep`` as above. A packet that the link
+going down cuts short is ended by one extra beat with ``data`` and ``keep``
+zero and ``last`` set, after any beat already offered (see Link down). The
+transport treats a packet whose ``last`` comes before its header's length as
+cut short.
+
+PHY ports
+~~~~~~~~~
+
+Every PHY word is 64 bits with a control flag (``ctrl``). The PHY sends its own
+idle while ``phy_tx_valid_o`` is low, and may hold ``phy_tx_ready_i`` low for
+any time. ``phy_tx_data_o`` and ``phy_tx_ctrl_o`` are held while valid is high
+and ready low. On the receive side the block takes every word with
+``phy_rx_valid_i`` high. ``phy_rx_err_i`` marks a word that the PHY received
+with a symbol error, and it is only looked at with valid.
+
+Frames and control words
+------------------------
+
+Word formats
+~~~~~~~~~~~~
+
+A control word has ``ctrl`` set and carries its type in bits 63:56. Reserved
+bits are sent as zero and ignored on receipt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Type
+     - Fields
+   * - Start
+     - ``0x07``
+     - 55:48 sequence number, 47:40 byte count less one (1 to 256 bytes),
+       39 first frame of a packet, 38 last frame of a packet
+   * - End
+     - ``0x38``
+     - 31:0 CRC-32 of the frame
+   * - AFC
+     - ``0xC1``
+     - 55:48 acknowledged sequence number, 47:32 credit limit,
+       15:0 CRC-16
+   * - NAC
+     - ``0xE6``
+     - 55:48 expected sequence number, 15:0 CRC-16
+   * - INIT
+     - ``0x9A``
+     - 55:40 receive buffer size in words, 39 heard flag, 15:0 CRC-16
+
+Any two type codes differ in at least three bits. Any other type is unknown.
+
+A payload word has ``ctrl`` clear and holds eight packet bytes, byte 0 of the
+word in bits 7:0. The last word of a frame whose byte count is not a multiple
+of 8 is padded with zero bytes. Padding is ignored on receipt, apart from the
+CRC.
+
+CRCs
+~~~~
+
+Both CRCs are computed without bit reflection and without a final inversion,
+taking each word from bit 63 down to bit 0.
+
+- CRC-32 uses the generator 0x04C11DB7 and starts at 0xFFFFFFFF. It runs over
+  the start word (all 64 bits) and then every payload word of the frame, and
+  the end word carries the result.
+- CRC-16 uses the generator 0x1021 and starts at 0xFFFF. It runs over bits
+  63:16 of the control word, and bits 15:0 carry the result.
+
+Data frames
+~~~~~~~~~~~
+
+A data frame is a start word, 1 to 32 payload words and an end word, sent
+back to back with no other word between them. The number of payload words is
+the byte count rounded up to whole words. A packet is cut into frames of
+``MAX_PAYLOAD`` bytes, and its last frame holds the rest, so only the last
+frame of a packet can be shorter. A one-frame packet has both the first and
+the last flag.
+
+Frames are numbered from 0 in each session, modulo 256. Each new frame takes
+the next number. A replayed frame keeps its number and contents.
+
+Credit
+~~~~~~
+
+Credit counts in words of the receive buffer, modulo 2^16. A frame costs the
+larger of its payload words and 8 (the charge). The minimum charge keeps the
+number of frames held in a 512-word buffer at 64.
+
+The receiver advertises a cumulative credit limit. It is set at the start of
+each session to the free space of its receive buffer, and it rises by the
+charge of every frame that leaves the buffer (delivered or discarded). With
+the buffer empty at the start of the session this is the words delivered so
+far plus the buffer size. The limit never falls within a session.
+
+The sender keeps the cumulative charge of frames sent for the first time in
+the session. A new frame is sent only while its charge fits in the credit
+left, the limit less the charge so far, modulo 2^16. A replayed frame is not
+charged again. A lost AFC loses no credit, because a later one carries the
+same limit or a higher one.
+
+Transmit
+--------
+
+Packets from the upper transmit stream are stored whole, frame by frame, in
+the replay buffer (512 words) before they are sent. A frame is closed when it
+reaches ``MAX_PAYLOAD`` bytes or the packet ends, and it is then numbered and
+entered in the frame table (64 frames). ``up_tx_ready_o`` is low while the
+replay buffer has no room for a word or the frame table has no room for a
+frame, and at the first beat of a packet while the link is not Up. The frame
+table holds frames not yet sent and frames sent and not yet acknowledged.
+
+Word choice
+~~~~~~~~~~~
+
+The sender owns the PHY transmit port. A frame, once its start word is
+offered, is sent to its end word with no other word between. At every frame
+boundary the sender picks, in this order:
+
+1. a pending INIT or NAC (they never wait together, because INIT is sent only
+   in Init and NAC only in Up);
+2. a pending AFC;
+3. the next frame of a running replay;
+4. the next new frame, while the link is Up, an AFC of the session has been
+   received, and the frame's charge fits the credit left.
+
+Every control word carries the values of the cycle it is offered in (the
+acknowledged number, credit limit, expected number and heard flag).
+
+Acknowledgment and window
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The oldest unacknowledged frame and the newest frame sent bound the window.
+At most 64 frames are unacknowledged, which is below half the number space,
+so the receiver can tell a duplicate from a new frame.
+
+An AFC with number ``a`` acknowledges every frame up to ``a``. It is accepted
+when ``a`` lies from the oldest unacknowledged frame less one to the newest
+frame sent, and it then frees the frames up to ``a`` and their replay buffer
+space. A NAC with number ``n`` is accepted when ``n`` lies from the oldest
+unacknowledged frame to the next new frame. A NAC does not acknowledge. A NAC
+naming the next new frame asks for nothing and is only counted.
+
+An AFC carries a credit limit. The first AFC of a session sets the limit. A
+later limit ``L'`` with ``(L' - L) mod 2^16`` at or above 2^15 has moved back,
+which is a protocol error.
+
+Replay
+~~~~~~
+
+- A NAC naming frame ``n`` replays from ``n`` to the newest frame sent.
+- When the replay timer runs out, the sender replays from the oldest
+  unacknowledged frame. The timer runs while any frame is unacknowledged, and
+  starts again at every AFC that frees a frame and at every replay start.
+- A NAC that arrives during a replay starts the replay again from its own
+  number once the current frame ends. A NAC naming the frame that the running
+  replay started from is ignored.
+- A replay skips frames that an AFC freed while it ran.
+- New frames wait until the replay has sent the newest frame.
+- The first word of a replay is offered within 48 cycles of the NAC's last
+  cycle on the PHY receive port, including the end of a 256-byte frame in
+  progress.
+
+A replay is a replay without progress when no AFC has freed a frame since the
+previous replay started. When a replay is due and ``REPLAY_LIMIT`` replays
+have started without progress, no replay starts and the link goes down
+(cause replay limit). With ``REPLAY_LIMIT`` at 1, one replay is allowed and
+a second one without progress takes the link down.
+
+Receive
+-------
+
+The parser takes every PHY word. Words between frames must be control words.
+
+Frame checks
+~~~~~~~~~~~~
+
+Only a frame whose start word carries the expected number and whose charge
+fits in the free space of the receive buffer is written, at the buffer's write
+pointer. The end word then decides. A frame is in error when any of these
+holds:
+
+- its CRC-32 is wrong;
+- any of its words has the symbol error flag;
+- a control word other than its end word arrives inside it, which ends the
+  frame there (a start word then opens the next frame, and another control
+  word is then taken as a word between frames);
+- the number of payload words is not the byte count rounded up to words;
+- it carries the expected number, passes the other checks and does not fit
+  (no room).
+
+A frame in error is not written, or is rewound if it was being written. A run
+of payload or end words between frames is also a frame in error, counted once
+per run, and the run ends at the next word that is not a payload or end word.
+
+A frame without error is then sorted by its number ``s`` against the expected
+number ``e``:
+
+- ``s = e``: the frame is committed. Its words and packet flags become visible
+  to delivery, ``e`` advances by one, and an outstanding NAC is cleared.
+- ``s`` from ``e - 64`` to ``e - 1``: a duplicate, dropped, counted and
+  answered with an AFC.
+- any other ``s``: a sequence error, handled as a frame in error.
+
+When a frame is in error (or a sequence error) and no NAC is outstanding, one
+NAC naming ``e`` is sent and the NAC becomes outstanding. Later errors send no
+further NAC until ``e`` arrives. While a NAC is outstanding it is sent again
+whenever ``NAC_TIMER`` cycles pass since it was last sent.
+
+Control word checks
+~~~~~~~~~~~~~~~~~~~
+
+A control word between frames with a wrong CRC-16, an unknown type or the
+symbol error flag is dropped and counted, and no NAC is sent. A good AFC, NAC
+or INIT is counted and acted on as described under Transmit and Link states.
+In Down every received word is dropped (frames in Down are counted as
+discarded). In Init, data frames are dropped and counted as discarded, AFCs
+count toward bring-up, and NACs are ignored.
+
+Delivery
+~~~~~~~~
+
+Committed words are read in order and sent on the upper receive stream, with
+``last`` and ``keep`` taken from the frame flags and byte counts. Delivery
+starts on the first committed frame of a packet and does not wait for the
+rest of it. A frame that would start a packet without the first-frame flag is
+dropped and counted as discarded, so the tail of a cut packet never reaches
+the upper side as a packet of its own.
+
+Acknowledgment and credit return
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AFC carries the last number accepted in order (``e - 1``) and the current
+credit limit. It is sent:
+
+- when ``AFC_FRAMES`` frames have been committed since the last AFC;
+- when ``AFC_TIMER`` cycles have passed since a frame was committed or the
+  limit rose with neither yet reported in an AFC;
+- after a duplicate;
+- when ``AFC_REFRESH`` cycles have passed in Up since the last AFC;
+- on going up, and for every INIT with the heard flag received in Up.
+
+Several reasons at once give one AFC. The refresh is needed because an AFC
+that raises the credit can be lost while the peer has nothing
+unacknowledged, and a peer without credit would otherwise wait for ever.
+
+Timer bounds
+~~~~~~~~~~~~
+
+``NAC_TIMER`` and ``REPLAY_TIMER`` must both be at least twice the channel's
+one-way latency plus 128 cycles (256 with a 64-cycle channel). Below that a
+second NAC can reach the sender while the replay of its frame is still on its
+way back, and the replay limit counts replays that were not needed. With a
+64-cycle channel, ``AFC_FRAMES`` above about 10 fills the replay buffer
+before the acknowledgment returns unless ``AFC_TIMER`` is short.
+
+Link states
+-----------
+
+The link is in one of three states: Down (0), Init (1) and Up (2).
+
+Bring-up
+~~~~~~~~
+
+- Down to Init: when ``CTRL.ENABLE`` is set from clear, when ``CTRL.RESTART``
+  is written with ``CTRL.ENABLE`` set, or by itself after going down when
+  ``CTRL.AUTO_RESTART`` is set. Init starts once the frame in progress on the
+  PHY transmit port, if any, has been sent.
+- In Init the block sends INIT at once, again every ``INIT_TIMER`` cycles, and
+  at once when it first hears the peer. INIT carries the receive buffer size
+  and the heard flag. The first INIT of every Init phase has the flag clear.
+  The peer counts as heard on the first INIT from it that arrives after that
+  first INIT was sent. An INIT in the channel from an earlier session
+  therefore cannot bring an end up.
+- Init to Up: once the peer has been heard, the next INIT with the heard flag
+  or the next good AFC (or the INIT that made the peer heard, if it has the
+  flag) takes the link up. The block sends an AFC as it goes up. An AFC that
+  takes the link up is also the first AFC of the session.
+- Both ends start each session at sequence number 0, with an empty frame
+  table, an empty replay buffer and the receive credit limit at the free space
+  of the receive buffer.
+- In Up the block sends no INIT. Every INIT with the heard flag is answered
+  with an AFC, so a peer that lost the last INIT comes up within a round
+  trip. No data frame is sent until an AFC of the session has been received.
+
+Link down
+~~~~~~~~~
+
+The link goes from Init or Up to Down:
+
+- on an INIT without the heard flag received in Up (the peer restarted);
+- when a replay is due at the replay limit;
+- on a protocol error: in Up, an AFC or NAC naming a frame outside the
+  window, or a credit limit that moves back;
+- when software clears ``CTRL.ENABLE``.
+
+On going down:
+
+- the frame table and the replay buffer are emptied, and their frames counted
+  as discarded;
+- a packet partly taken from the upper transmit stream is taken to its last
+  beat and discarded (counted as one discarded frame), and ready stays low
+  for new packets until the link is Up;
+- a frame being received is dropped and counted;
+- committed frames of a packet whose last frame was never committed are
+  discarded and counted, and whole committed packets are still delivered;
+- a packet partly sent on the upper receive stream is ended at once by one
+  extra beat with ``data`` and ``keep`` zero and ``last`` set, sent after the
+  beat offered at that moment if there is one;
+- pending AFC and NAC words are dropped, and every timer stops.
+
+Every state change sets an interrupt cause, and the cause of the last change
+to Down is kept in ``STATUS.DOWN_CAUSE``.
+
+Register map
+------------
+
+Registers are 32 bits wide at byte offsets from 0x000. The AXI4-Lite port
+takes one read and one write at a time, and the two run independently. Byte
+strobes are honoured. Every access gets an OKAY response. Unmapped addresses
+read as 0 and ignore writes. The configuration registers (0x00C to 0x028)
+ignore writes while ``CTRL.ENABLE`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D4F4C4B
+     - 0x4D4F4C4B
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - 0x00010000
+   * - 0x008
+     - CTRL
+     - RW
+     - 0 ENABLE, 1 AUTO_RESTART, 2 RESTART (write 1, reads 0)
+     - 0
+   * - 0x00C
+     - MAX_PAYLOAD
+     - RW
+     - 8:0 bytes per frame, 8 to 256, rounded down to a multiple of 8 and
+       held within the range on write
+     - 256
+   * - 0x010
+     - AFC_FRAMES
+     - RW
+     - 4:0 frames per AFC, 1 to 16, held within the range on write
+     - 4
+   * - 0x014
+     - AFC_TIMER
+     - RW
+     - 15:0 cycles, 0 taken as 1
+     - 64
+   * - 0x018
+     - AFC_REFRESH
+     - RW
+     - 15:0 cycles, 0 taken as 1
+     - 2048
+   * - 0x01C
+     - NAC_TIMER
+     - RW
+     - 15:0 cycles, 0 taken as 1
+     - 512
+   * - 0x020
+     - REPLAY_TIMER
+     - RW
+     - 15:0 cycles, 0 taken as 1
+     - 1024
+   * - 0x024
+     - INIT_TIMER
+     - RW
+     - 15:0 cycles, 0 taken as 1
+     - 1024
+   * - 0x028
+     - REPLAY_LIMIT
+     - RW
+     - 3:0 replays without progress, 1 to 15, 0 taken as 1
+     - 4
+   * - 0x030
+     - STATUS
+     - RO
+     - 1:0 STATE (0 Down, 1 Init, 2 Up), 6:4 DOWN_CAUSE (0 none, 1 disabled,
+       2 peer restart, 3 replay limit, 4 protocol error), 15:8 frames
+       unacknowledged (0 to 64), 23:16 frames in the frame table (0 to 64),
+       27:24 replays without progress
+     - 0
+   * - 0x034
+     - CREDIT
+     - RO
+     - 15:0 peer credit left, 31:16 credit limit advertised
+     - 0
+   * - 0x038
+     - SEQ
+     - RO
+     - 7:0 next new frame, 15:8 oldest unacknowledged frame, 23:16 expected
+       receive number
+     - 0
+   * - 0x03C
+     - PEER
+     - RO
+     - 15:0 receive buffer size from the last INIT received
+     - 0
+   * - 0x040
+     - INT_CAUSE
+     - W1C
+     - causes, below
+     - 0
+   * - 0x044
+     - INT_ENABLE
+     - RW
+     - one bit per cause
+     - 0
+   * - 0x080 to 0x0BC
+     - counters
+     - RO
+     - 16 counters, below
+     - 0
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+``irq_o`` is high while any cause is set with its enable bit. A cause is
+cleared by writing 1 to it, and an event in the same cycle as the write
+leaves it set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - INIT
+     - the link enters Init
+   * - 1
+     - UP
+     - the link enters Up
+   * - 2
+     - DOWN
+     - the link enters Down from Init or Up
+   * - 3
+     - RX_ERROR
+     - a frame in error, a sequence error or a stray run is received
+   * - 4
+     - CTRL_ERROR
+     - a bad control word is dropped
+   * - 5
+     - REPLAY
+     - a replay starts
+   * - 6
+     - PROTOCOL
+     - a protocol error is seen
+   * - 7
+     - DISCARD
+     - a frame or packet is discarded at either side
+
+Counters
+~~~~~~~~
+
+Each counter is 32 bits, counts up by one per event, wraps, and is cleared
+only by reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x080
+     - FRAMES_SENT
+     - new frames sent (first sending only)
+   * - 0x084
+     - FRAMES_REPLAYED
+     - frames sent again by a replay
+   * - 0x088
+     - REPLAYS
+     - replays started
+   * - 0x08C
+     - FRAMES_RECEIVED
+     - frames committed
+   * - 0x090
+     - CRC_ERRORS
+     - frames with a wrong CRC-32 or a symbol error
+   * - 0x094
+     - FRAME_ERRORS
+     - other frames in error (control word inside a frame, wrong length, no
+       room) and stray runs
+   * - 0x098
+     - SEQ_ERRORS
+     - good frames with an unexpected number that are not duplicates
+   * - 0x09C
+     - DUPLICATES
+     - duplicate frames
+   * - 0x0A0
+     - CTRL_ERRORS
+     - bad control words between frames
+   * - 0x0A4
+     - NACS_SENT
+     - NAC words sent
+   * - 0x0A8
+     - NACS_RECEIVED
+     - good NAC words received
+   * - 0x0AC
+     - AFCS_SENT
+     - AFC words sent
+   * - 0x0B0
+     - AFCS_RECEIVED
+     - good AFC words received
+   * - 0x0B4
+     - PROTOCOL_ERRORS
+     - protocol errors
+   * - 0x0B8
+     - TX_DISCARDS
+     - frames emptied from the frame table at link down, and packets partly
+       taken from the upper transmit stream and discarded
+   * - 0x0BC
+     - RX_DISCARDS
+     - frames dropped at link down, frames dropped for a missing first flag,
+       and data frames received outside Up
+
+A frame in error is counted once, under CRC_ERRORS if its CRC is wrong or it
+has a symbol error, and under FRAME_ERRORS otherwise.
+
+Where requests meet
+-------------------
+
+- PHY transmit: the word order at frame boundaries is fixed above. A control
+  word becomes pending while a frame is being sent and waits for its end.
+- An AFC that frees frames while a replay runs: the frame being sent is
+  finished, and the replay goes on from the oldest frame still unacknowledged
+  if that is later.
+- A NAC and the replay timer in the same cycle give one replay, from the
+  NAC's number.
+- The replay buffer and the receive buffer each take one write and one read
+  per cycle, with no interaction.
+- Several AFC reasons in one cycle, or while an AFC waits, give one AFC.
+- ``CTRL.RESTART`` written while the link is in Init or Up is ignored.
+  ``CTRL.ENABLE`` cleared together with ``RESTART`` set leaves the link Down.
+- An interrupt cause written with 1 in the cycle it is set stays set.
+- Whether a frame committed in the cycle the link goes down counts as
+  committed before the flush is free. Either way it is delivered only if its
+  packet is whole.
+
+Configuration
+-------------
+
+``mo_link_cfg_t`` sets the sizes. The defaults are a 512-word replay buffer,
+a 512-word receive buffer and a 64-frame table. The replay and receive buffers
+are tiled from register file macros with one read and one write port, behind
+the common RAM wrapper.
