@@ -45,81 +45,81 @@ module mo_link
   localparam int unsigned TailWidth = $clog2(Cfg.RxFrames + 1);
 
   // SETTINGS AND STATE
-  link_cfg_t                      cfg;
-  logic                           restart;
-  link_state_e                    state;
-  logic                           session_start;
-  logic                           link_down;
-  logic                           session_afc;
-  down_cause_e                    down_cause;
-  credit_t                        peer_buf_size;
+  link_cfg_t                       cfg;
+  logic                            restart;
+  link_state_e                     state;
+  logic                            session_start;
+  logic                            link_down;
+  logic                            session_afc;
+  down_cause_e                     down_cause;
+  credit_t                         peer_buf_size;
 
   // FRAMER TO SENDER
-  logic                           push_valid;
-  logic                           push_ready;
-  logic        [BufAddrWidth-1:0] push_addr;
-  bytes_t                         push_bytes;
-  logic                           push_first;
-  logic                           push_last;
-  logic                           replay_free_valid;
-  frame_words_t                   replay_free_words;
+  logic                            push_valid;
+  logic                            push_ready;
+  logic         [BufAddrWidth-1:0] push_addr;
+  bytes_t                          push_bytes;
+  logic                            push_first;
+  logic                            push_last;
+  logic                            replay_free_valid;
+  frame_words_t                    replay_free_words;
 
   // REPLAY BUFFER
-  logic                           replay_wr;
-  logic        [BufAddrWidth-1:0] replay_wr_addr;
-  logic        [   WordWidth-1:0] replay_wr_data;
-  logic                           replay_rd;
-  logic        [BufAddrWidth-1:0] replay_rd_addr;
-  logic        [   WordWidth-1:0] replay_rd_data;
+  logic                            replay_wr;
+  logic         [BufAddrWidth-1:0] replay_wr_addr;
+  logic         [   WordWidth-1:0] replay_wr_data;
+  logic                            replay_rd;
+  logic         [BufAddrWidth-1:0] replay_rd_addr;
+  logic         [   WordWidth-1:0] replay_rd_data;
 
   // SENDER AND CONTROL
-  ctrl_req_t                      ctrl_req;
-  logic                           init_sent;
-  logic                           nac_sent;
-  logic                           afc_sent;
-  logic                           tx_busy;
-  logic                           protocol_error;
-  logic                           replay_limit;
-  logic        [             7:0] unacked;
-  logic        [             7:0] table_count;
-  logic        [             3:0] replays_no_progress;
-  credit_t                        credit_left;
-  seq_t                           next_seq;
-  seq_t                           oldest_seq;
+  ctrl_req_t                       ctrl_req;
+  logic                            init_sent;
+  logic                            nac_sent;
+  logic                            afc_sent;
+  logic                            tx_busy;
+  logic                            protocol_error;
+  logic                            replay_limit;
+  logic         [             7:0] unacked;
+  logic         [             7:0] table_count;
+  logic         [             3:0] replays_no_progress;
+  credit_t                         credit_left;
+  seq_t                            next_seq;
+  seq_t                            oldest_seq;
 
   // RECEIVER
-  rx_ctrl_t                       rx_ctrl;
-  logic                           commit_valid;
-  bytes_t                         commit_bytes;
-  logic                           commit_first;
-  logic                           commit_last;
-  logic        [   TailWidth-1:0] tail_frames;
-  logic                           frame_bad;
-  logic                           duplicate;
-  seq_t                           expected_seq;
+  rx_ctrl_t                        rx_ctrl;
+  logic                            commit_valid;
+  bytes_t                          commit_bytes;
+  logic                            commit_first;
+  logic                            commit_last;
+  logic         [   TailWidth-1:0] tail_frames;
+  logic                            frame_bad;
+  logic                            duplicate;
+  seq_t                            expected_seq;
 
   // RECEIVE BUFFER
-  logic                           receive_wr;
-  logic        [BufAddrWidth-1:0] receive_wr_addr;
-  logic        [   WordWidth-1:0] receive_wr_data;
-  logic                           receive_rd;
-  logic        [BufAddrWidth-1:0] receive_rd_addr;
-  logic        [   WordWidth-1:0] receive_rd_data;
+  logic                            receive_wr;
+  logic         [BufAddrWidth-1:0] receive_wr_addr;
+  logic         [   WordWidth-1:0] receive_wr_data;
+  logic                            receive_rd;
+  logic         [BufAddrWidth-1:0] receive_rd_addr;
+  logic         [   WordWidth-1:0] receive_rd_data;
 
   // DELIVERY
-  logic                           receive_free_valid;
-  credit_t                        receive_free_charge;
-  credit_t                        credit_limit;
-  logic                           credit_rise;
+  logic                            receive_free_valid;
+  credit_t                         receive_free_charge;
+  credit_t                         credit_limit;
+  logic                            credit_rise;
 
   // EVENTS AND STATUS
-  link_events_t                   ctl_events;
-  link_events_t                   framer_events;
-  link_events_t                   sender_events;
-  link_events_t                   receiver_events;
-  link_events_t                   deliver_events;
-  link_events_t                   events;
-  link_status_t                   status;
+  link_events_t                    ctl_events;
+  link_events_t                    framer_events;
+  link_events_t                    sender_events;
+  link_events_t                    receiver_events;
+  link_events_t                    deliver_events;
+  link_events_t                    events;
+  link_status_t                    status;
 
   // Each event field has one driving unit, so OR merges them exactly.
   assign events = ctl_events | framer_events | sender_events | receiver_events | deliver_events;
@@ -160,31 +160,31 @@ module mo_link
   mo_link_ctl #(
       .Cfg(Cfg)
   ) u_ctl (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg),
-      .restart_i      (restart),
-      .state_o        (state),
-      .session_o      (session_start),
-      .down_o         (link_down),
-      .session_afc_o  (session_afc),
-      .down_cause_o   (down_cause),
-      .peer_buf_size_o(peer_buf_size),
-      .rx_ctrl_i      (rx_ctrl),
-      .commit_i       (commit_valid),
-      .frame_bad_i    (frame_bad),
-      .duplicate_i    (duplicate),
-      .expected_seq_i (expected_seq),
-      .credit_limit_i (credit_limit),
-      .credit_rise_i  (credit_rise),
-      .ctrl_req_o     (ctrl_req),
-      .init_sent_i    (init_sent),
-      .nac_sent_i     (nac_sent),
-      .afc_sent_i     (afc_sent),
-      .tx_busy_i      (tx_busy),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .restart_i       (restart),
+      .state_o         (state),
+      .session_o       (session_start),
+      .down_o          (link_down),
+      .session_afc_o   (session_afc),
+      .down_cause_o    (down_cause),
+      .peer_buf_size_o (peer_buf_size),
+      .rx_ctrl_i       (rx_ctrl),
+      .commit_i        (commit_valid),
+      .frame_bad_i     (frame_bad),
+      .duplicate_i     (duplicate),
+      .expected_seq_i  (expected_seq),
+      .credit_limit_i  (credit_limit),
+      .credit_rise_i   (credit_rise),
+      .ctrl_req_o      (ctrl_req),
+      .init_sent_i     (init_sent),
+      .nac_sent_i      (nac_sent),
+      .afc_sent_i      (afc_sent),
+      .tx_busy_i       (tx_busy),
       .protocol_error_i(protocol_error),
-      .replay_limit_i (replay_limit),
-      .events_o       (ctl_events)
+      .replay_limit_i  (replay_limit),
+      .events_o        (ctl_events)
   );
 
   // TRANSMIT
@@ -348,18 +348,26 @@ module mo_link
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  default clocking cb @(posedge clk_i);
+  default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
+  // Output streams hold while stalled
   phy_tx_hold_a :
-  assert property (phy_tx_valid_o && !phy_tx_ready_i |=>
-                   phy_tx_valid_o && $stable(phy_tx_data_o) && $stable(phy_tx_ctrl_o));
+  assert property (phy_tx_valid_o && !phy_tx_ready_i |=> phy_tx_valid_o && $stable(
+      phy_tx_data_o
+  ) && $stable(
+      phy_tx_ctrl_o
+  ));
 
   up_rx_hold_a :
-  assert property (up_rx_valid_o && !up_rx_ready_i |=>
-                   up_rx_valid_o && $stable(up_rx_data_o) && $stable(up_rx_keep_o)
-                   && $stable(up_rx_last_o));
+  assert property (up_rx_valid_o && !up_rx_ready_i |=> up_rx_valid_o && $stable(
+      up_rx_data_o
+  ) && $stable(
+      up_rx_keep_o
+  ) && $stable(
+      up_rx_last_o
+  ));
 `endif
 
 endmodule
