@@ -5,12 +5,23 @@ HOUSE_TOOLS := gatesyn poppy laypnr eqcheck
 ELAB_MACROS = $(basename $(notdir $(filter-out %/mo_model_ram_sp.sv %/mo_model_ram_2p.sv,$(MODEL_FILES))))
 ELAB_FLAGS = --rules chip --no-latches $(addprefix --ours ,$(MODEL_FILES)) $(addprefix --blackbox ,$(ELAB_MACROS))
 
-.PHONY: elab sim-prepare run-sim tool-versions
+.PHONY: elab elab-link sim-prepare run-sim tool-versions
 
 elab: check-filelist
 	@mkdir -p $(BUILD)
 	@$(foreach top,$(LINT_TOPS),echo "elab: gatesyn lint $(top)" && \
 	  gatesyn lint --top $(top) $(ELAB_FLAGS) -f $(RTL_FILELIST) $(LINT_EXTRA_$(top)) \
+	    > $(BUILD)/elab_$(top).log 2>&1 \
+	  || { cat $(BUILD)/elab_$(top).log; echo "error: elaboration checks failed on $(top)"; exit 1; } && \
+	  { grep -E '^(Warning|Error)' $(BUILD)/elab_$(top).log || true; } && ) true
+
+# The link-layer engine, from its own file list
+elab: elab-link
+
+elab-link: check-link-filelist
+	@mkdir -p $(BUILD)
+	@$(foreach top,$(LINK_LINT_TOPS),echo "elab: gatesyn lint $(top)" && \
+	  gatesyn lint --top $(top) $(ELAB_FLAGS) -f $(LINK_FILELIST) $(LINK_EXTRA_$(top)) \
 	    > $(BUILD)/elab_$(top).log 2>&1 \
 	  || { cat $(BUILD)/elab_$(top).log; echo "error: elaboration checks failed on $(top)"; exit 1; } && \
 	  { grep -E '^(Warning|Error)' $(BUILD)/elab_$(top).log || true; } && ) true
