@@ -304,6 +304,18 @@ lint-link-slang: check-link-filelist
 	@$(foreach top,$(LINK_LINT_TOPS),echo "lint: slang $(top)" && \
 	  slang $(SLANG_FLAGS) --top $(top) -f $(LINK_FILELIST) -f $(MODEL_FILELIST) $(LINK_EXTRA_$(top)) && ) true
 
+# Synthesis of the link top at 600 MHz, failing on any endpoint that misses
+# the clock. The file list is copied beside the netlist for the equivalence
+# check of the routed netlist.
+LINK_SYNTH_UNITS := $(addprefix mo_link_,$(LINK_UNITS))
+
+.PHONY: synth-link
+
+synth-link: check-link-filelist
+	@mkdir -p $(SYNTH_DIR)
+	@grep -v '^//' $(LINK_FILELIST) > $(SYNTH_DIR)/mo_link.f
+	$(call synth_run,mo_link,$(SYNTH_DIR)/mo_link.f,$(LINK_SYNTH_UNITS),--require-met)
+
 # TOOLS
 OPEN_TOOLS := make python3 verilator slang verible-verilog-format g++ perl
 check-tools:
