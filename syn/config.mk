@@ -50,12 +50,13 @@ export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# MO_RX AND MO_CPL MACROS
+# MO_RX, MO_CPL AND MO_LINK MACROS
 # The fakeregfile_128x64 macros bring every signal pin out in one M4 column on
 # a vertical edge, beside the macro's own M4 straps. With a 2 um halo the placer
 # left that column 2.5 to 2.7 um from the next macro, and in that channel the
 # router left M4 spacing faults against the straps. The horizontal halo is
-# therefore 8 um for these two units.
-ifneq ($(filter mo_rx mo_cpl,$(DESIGN_NAME)),)
+# therefore 8 um for these units and for the link top, which tiles its two
+# buffers from the same macro.
+ifneq ($(filter mo_rx mo_cpl mo_link,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO = 8 2
 endif
