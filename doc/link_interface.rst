@@ -304,7 +304,8 @@ number ``e``:
 - any other ``s``: a sequence error, handled as a frame in error.
 
 When a frame is in error (or a sequence error) and no NAC is outstanding, one
-NAC naming ``e`` is sent and the NAC becomes outstanding. Later errors send no
+NAC naming ``e`` is sent and the NAC becomes outstanding. A commit before that
+NAC has left drops it. Later errors send no
 further NAC until ``e`` arrives. While a NAC is outstanding it is sent again
 whenever ``NAC_TIMER`` cycles pass since it was last sent.
 
@@ -335,8 +336,8 @@ An AFC carries the last number accepted in order (``e - 1``) and the current
 credit limit. It is sent:
 
 - when ``AFC_FRAMES`` frames have been committed since the last AFC;
-- when ``AFC_TIMER`` cycles have passed since a frame was committed or the
-  limit rose with neither yet reported in an AFC;
+- when ``AFC_TIMER`` cycles have passed since the oldest commit or rise of
+  the limit that no AFC has reported yet;
 - after a duplicate;
 - when ``AFC_REFRESH`` cycles have passed in Up since the last AFC;
 - on going up, and for every INIT with the heard flag received in Up.
@@ -371,7 +372,7 @@ Bring-up
   at once when it first hears the peer. INIT carries the receive buffer size
   and the heard flag. The first INIT of every Init phase has the flag clear.
   The peer counts as heard on the first INIT from it that arrives after that
-  first INIT was sent. An INIT in the channel from an earlier session
+  first INIT was accepted by the PHY transmit port. An INIT in the channel from an earlier session
   therefore cannot bring an end up.
 - Init to Up: once the peer has been heard, the next INIT with the heard flag
   or the next good AFC (or the INIT that made the peer heard, if it has the
@@ -420,7 +421,11 @@ Registers are 32 bits wide at byte offsets from 0x000. The AXI4-Lite port
 takes one read and one write at a time, and the two run independently. Byte
 strobes are honoured. Every access gets an OKAY response. Unmapped addresses
 read as 0 and ignore writes. The configuration registers (0x00C to 0x028)
-ignore writes while ``CTRL.ENABLE`` is set.
+ignore writes while ``CTRL.ENABLE`` is set. A write with some byte strobes
+clear is merged with the register's value before the range of the field is
+applied. Counters, ``INT_CAUSE`` and the status registers follow their events
+within 3 cycles, and ``irq_o`` follows ``INT_CAUSE`` and ``INT_ENABLE`` within
+one more cycle.
 
 .. list-table::
    :header-rows: 1
@@ -459,32 +464,32 @@ ignore writes while ``CTRL.ENABLE`` is set.
    * - 0x014
      - AFC_TIMER
      - RW
-     - 15:0 cycles, 0 taken as 1
+     - 15:0 cycles, 0 written as 1
      - 64
    * - 0x018
      - AFC_REFRESH
      - RW
-     - 15:0 cycles, 0 taken as 1
+     - 15:0 cycles, 0 written as 1
      - 2048
    * - 0x01C
      - NAC_TIMER
      - RW
-     - 15:0 cycles, 0 taken as 1
+     - 15:0 cycles, 0 written as 1
      - 512
    * - 0x020
      - REPLAY_TIMER
      - RW
-     - 15:0 cycles, 0 taken as 1
+     - 15:0 cycles, 0 written as 1
      - 1024
    * - 0x024
      - INIT_TIMER
      - RW
-     - 15:0 cycles, 0 taken as 1
+     - 15:0 cycles, 0 written as 1
      - 1024
    * - 0x028
      - REPLAY_LIMIT
      - RW
-     - 3:0 replays without progress, 1 to 15, 0 taken as 1
+     - 3:0 replays without progress, 1 to 15, 0 written as 1
      - 4
    * - 0x030
      - STATUS
