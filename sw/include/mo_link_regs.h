@@ -1,0 +1,141 @@
+#ifndef MO_LINK_REGS_H
+#define MO_LINK_REGS_H
+
+#include <stdint.h>
+
+/* REGISTERS */
+#define MO_LINK_REG_ID            0x000u
+#define MO_LINK_REG_VERSION       0x004u
+#define MO_LINK_REG_CTRL          0x008u
+#define MO_LINK_REG_MAX_PAYLOAD   0x00Cu
+#define MO_LINK_REG_AFC_FRAMES    0x010u
+#define MO_LINK_REG_AFC_TIMER     0x014u
+#define MO_LINK_REG_AFC_REFRESH   0x018u
+#define MO_LINK_REG_NAC_TIMER     0x01Cu
+#define MO_LINK_REG_REPLAY_TIMER  0x020u
+#define MO_LINK_REG_INIT_TIMER    0x024u
+#define MO_LINK_REG_REPLAY_LIMIT  0x028u
+#define MO_LINK_REG_STATUS        0x030u
+#define MO_LINK_REG_CREDIT        0x034u
+#define MO_LINK_REG_SEQ           0x038u
+#define MO_LINK_REG_PEER          0x03Cu
+#define MO_LINK_REG_INT_CAUSE     0x040u
+#define MO_LINK_REG_INT_ENABLE    0x044u
+
+#define MO_LINK_ID_VALUE          0x4D4F4C4Bu
+#define MO_LINK_VERSION_VALUE     0x00010000u
+
+/* CTRL (RESTART is write 1 and reads 0) */
+#define MO_LINK_CTRL_ENABLE       0x00000001u
+#define MO_LINK_CTRL_AUTO_RESTART 0x00000002u
+#define MO_LINK_CTRL_RESTART      0x00000004u
+
+/* Settings, written only while CTRL.ENABLE is clear */
+#define MO_LINK_MAX_PAYLOAD_MASK    0x000001FFu
+#define MO_LINK_MAX_PAYLOAD_MIN     8u
+#define MO_LINK_MAX_PAYLOAD_MAX     256u
+#define MO_LINK_MAX_PAYLOAD_RESET   256u
+#define MO_LINK_AFC_FRAMES_MASK     0x0000001Fu
+#define MO_LINK_AFC_FRAMES_MIN      1u
+#define MO_LINK_AFC_FRAMES_MAX      16u
+#define MO_LINK_AFC_FRAMES_RESET    4u
+#define MO_LINK_TIMER_MASK          0x0000FFFFu
+#define MO_LINK_AFC_TIMER_RESET     64u
+#define MO_LINK_AFC_REFRESH_RESET   2048u
+#define MO_LINK_NAC_TIMER_RESET     512u
+#define MO_LINK_REPLAY_TIMER_RESET  1024u
+#define MO_LINK_INIT_TIMER_RESET    1024u
+#define MO_LINK_REPLAY_LIMIT_MASK   0x0000000Fu
+#define MO_LINK_REPLAY_LIMIT_RESET  4u
+
+/* STATUS */
+#define MO_LINK_STATUS_STATE_SHIFT     0
+#define MO_LINK_STATUS_STATE_MASK      0x00000003u
+#define MO_LINK_STATUS_CAUSE_SHIFT     4
+#define MO_LINK_STATUS_CAUSE_MASK      0x00000070u
+#define MO_LINK_STATUS_UNACKED_SHIFT   8
+#define MO_LINK_STATUS_UNACKED_MASK    0x0000FF00u
+#define MO_LINK_STATUS_TABLE_SHIFT     16
+#define MO_LINK_STATUS_TABLE_MASK      0x00FF0000u
+#define MO_LINK_STATUS_REPLAYS_SHIFT   24
+#define MO_LINK_STATUS_REPLAYS_MASK    0x0F000000u
+
+/* STATE values */
+#define MO_LINK_STATE_DOWN        0u
+#define MO_LINK_STATE_INIT        1u
+#define MO_LINK_STATE_UP          2u
+
+/* DOWN_CAUSE values */
+#define MO_LINK_DOWN_NONE         0u
+#define MO_LINK_DOWN_DISABLED     1u
+#define MO_LINK_DOWN_PEER         2u
+#define MO_LINK_DOWN_REPLAY       3u
+#define MO_LINK_DOWN_PROTOCOL     4u
+
+/* CREDIT */
+#define MO_LINK_CREDIT_LEFT_SHIFT    0
+#define MO_LINK_CREDIT_LEFT_MASK     0x0000FFFFu
+#define MO_LINK_CREDIT_LIMIT_SHIFT   16
+#define MO_LINK_CREDIT_LIMIT_MASK    0xFFFF0000u
+
+/* SEQ */
+#define MO_LINK_SEQ_NEXT_SHIFT       0
+#define MO_LINK_SEQ_NEXT_MASK        0x000000FFu
+#define MO_LINK_SEQ_OLDEST_SHIFT     8
+#define MO_LINK_SEQ_OLDEST_MASK      0x0000FF00u
+#define MO_LINK_SEQ_EXPECTED_SHIFT   16
+#define MO_LINK_SEQ_EXPECTED_MASK    0x00FF0000u
+
+/* PEER */
+#define MO_LINK_PEER_BUF_SIZE_MASK   0x0000FFFFu
+
+/* INT_CAUSE and INT_ENABLE (INT_CAUSE is write 1 to clear) */
+#define MO_LINK_INT_INIT          0x00000001u
+#define MO_LINK_INT_UP            0x00000002u
+#define MO_LINK_INT_DOWN          0x00000004u
+#define MO_LINK_INT_RX_ERROR      0x00000008u
+#define MO_LINK_INT_CTRL_ERROR    0x00000010u
+#define MO_LINK_INT_REPLAY        0x00000020u
+#define MO_LINK_INT_PROTOCOL      0x00000040u
+#define MO_LINK_INT_DISCARD       0x00000080u
+#define MO_LINK_INT_ALL           0x000000FFu
+
+/* COUNTERS (32 bits, wrap, cleared only by reset) */
+#define MO_LINK_COUNTERS          16u
+#define MO_LINK_REG_COUNTER(n)    (0x080u + 4u * (uint32_t)(n))
+
+#define MO_LINK_CNT_FRAMES_SENT      0u
+#define MO_LINK_CNT_FRAMES_REPLAYED  1u
+#define MO_LINK_CNT_REPLAYS          2u
+#define MO_LINK_CNT_FRAMES_RECEIVED  3u
+#define MO_LINK_CNT_CRC_ERRORS       4u
+#define MO_LINK_CNT_FRAME_ERRORS     5u
+#define MO_LINK_CNT_SEQ_ERRORS       6u
+#define MO_LINK_CNT_DUPLICATES       7u
+#define MO_LINK_CNT_CTRL_ERRORS      8u
+#define MO_LINK_CNT_NACS_SENT        9u
+#define MO_LINK_CNT_NACS_RECEIVED    10u
+#define MO_LINK_CNT_AFCS_SENT        11u
+#define MO_LINK_CNT_AFCS_RECEIVED    12u
+#define MO_LINK_CNT_PROTOCOL_ERRORS  13u
+#define MO_LINK_CNT_TX_DISCARDS      14u
+#define MO_LINK_CNT_RX_DISCARDS      15u
+
+#define MO_LINK_REG_FRAMES_SENT      0x080u
+#define MO_LINK_REG_FRAMES_REPLAYED  0x084u
+#define MO_LINK_REG_REPLAYS          0x088u
+#define MO_LINK_REG_FRAMES_RECEIVED  0x08Cu
+#define MO_LINK_REG_CRC_ERRORS       0x090u
+#define MO_LINK_REG_FRAME_ERRORS     0x094u
+#define MO_LINK_REG_SEQ_ERRORS       0x098u
+#define MO_LINK_REG_DUPLICATES       0x09Cu
+#define MO_LINK_REG_CTRL_ERRORS      0x0A0u
+#define MO_LINK_REG_NACS_SENT        0x0A4u
+#define MO_LINK_REG_NACS_RECEIVED    0x0A8u
+#define MO_LINK_REG_AFCS_SENT        0x0ACu
+#define MO_LINK_REG_AFCS_RECEIVED    0x0B0u
+#define MO_LINK_REG_PROTOCOL_ERRORS  0x0B4u
+#define MO_LINK_REG_TX_DISCARDS      0x0B8u
+#define MO_LINK_REG_RX_DISCARDS      0x0BCu
+
+#endif /* MO_LINK_REGS_H */
