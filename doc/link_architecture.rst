@@ -134,6 +134,50 @@ been heard. An AFC received while it is high belongs to the session.
      - every unit, regs
      - Each unit drives only its own fields, and the top ORs them.
 
+Transmit
+--------
+
+The framer writes every accepted upper beat to the replay buffer at the next
+address and counts the words in use. It closes a frame at ``MAX_PAYLOAD``
+bytes or at the packet's last beat and offers its descriptor to the sender.
+After ``link_down`` it takes the rest of a cut packet at full rate and writes
+nothing.
+
+The sender holds the frame table in flip-flops, indexed by the low bits of
+the sequence number. Its word path has three parts:
+
+- The choice is made at a frame boundary in the spec's order. The entry to
+  send next is looked up a cycle ahead, and a pick uses it only while its
+  pointer still matches.
+- Stage B holds the chosen word or waits for the replay buffer's read data.
+  Stage C holds the word with its CRC-32 data terms.
+- A 4-entry output queue (the common FIFO) drives the PHY. A read is issued
+  only when its word has a place in the queue, whatever the PHY ready does.
+
+``tx_busy`` counts frames between the pick and the end word leaving the
+queue. Received AFCs and NACs are registered first and checked one per cycle
+against registered pointers.
+
+Receive
+-------
+
+The receiver registers the PHY inputs, decodes each word in the next stage
+(type, CRC-16, byte count, charge and the CRC-32 data terms), and then runs
+the framing. A frame is written only if its start word carries the expected
+number and its charge fits the free space. The charge is reserved at the
+first payload write, so the next frame sees it before the commit. The end
+word's CRC is compared in a stage of its own, and the sequence sort uses a
+difference taken when the end word arrived. A frame cut by a control word or
+by the flush gives its reservation back at once.
+
+Delivery keeps one slot per committed frame (address, words, last-word
+bytes and packet flags) in a ring of ``Cfg.RxFrames`` slots. A reader walks
+the slots ahead of the free pointer and issues one buffer read per cycle into
+a 3-beat output buffer, so reads run at full rate without the upper ready in
+their path. A slot is freed once its last beat is taken upstream or it is
+dropped. The credit limit is the charge freed so far plus the buffer size,
+less the charge held when the session started, built with one add per stage.
+
 Link control
 ------------
 
