@@ -147,7 +147,6 @@ module mo_link_sender
   frame_words_t look_words_q;
   credit_t look_charge_q;
   logic    look_fresh;
-  logic    look_in_window;
 
   assign select_ptr   = replay_active_q ? replay_ptr_q : next_new_q;
   assign select_entry = table_q[select_ptr[IdxWidth-1:0]];
@@ -177,9 +176,6 @@ module mo_link_sender
       look_fresh = look_exists_q && !replay_active_q && (look_ptr_q == next_new_q);
     end
   end
-
-  // A frame that an AFC freed since the lookup is skipped.
-  assign look_in_window = count_t'(look_ptr_q - ack_q) < unacked_q;
 
   // ISSUE SLOTS
   // Words in flight to the output queue are counted against its room, so a read
@@ -233,7 +229,7 @@ module mo_link_sender
       end else if (ctrl_req_i.afc && state_i != LinkDown && !afc_taken_q) begin
         take_afc = 1'b1;
       end else if (replay_active_q) begin
-        take_replay = link_up && look_fresh && look_in_window;
+        take_replay = link_up && look_fresh;
       end else begin
         take_new = link_up && afc_seen_q && look_fresh && (look_charge_q <= credit_left_q);
       end
@@ -295,9 +291,9 @@ module mo_link_sender
   logic                        queue_pop;
 
   always_comb begin
-    if (take_init) begin
+    if (ctrl_req_i.init && state_i == LinkInit && !init_taken_q) begin
       ctrl_body = init_body(ctrl_req_i.buf_size, ctrl_req_i.heard);
-    end else if (take_nac) begin
+    end else if (ctrl_req_i.nac && link_up && !nac_taken_q) begin
       ctrl_body = nac_body(ctrl_req_i.nac_seq);
     end else begin
       ctrl_body = afc_body(ctrl_req_i.afc_seq, ctrl_req_i.afc_limit);
@@ -401,9 +397,15 @@ module mo_link_sender
   assign busy_o = (frames_open_q != '0);
 
   // RECEIVED AFC AND NAC
-  logic    afc_in;
-  logic    nac_in;
-  seq_t    afc_next;
+  // Received words are registered first, and each is checked against the pointers
+  // of its own cycle, one word per cycle in arrival order.
+  logic    rx_afc_q;
+  logic    rx_nac_q;
+  seq_t    rx_seq_q;
+  seq_t    rx_seq_next_q;  // rx_seq_q + 1
+  credit_t rx_limit_q;
+  seq_t    ack_less_q;  // ack_q - 1
+  seq_t    next_new_less_q;  // next_new_q - 1
   count_t  afc_offset;
   count_t  nac_offset;
   credit_t limit_step;
@@ -415,40 +417,53 @@ module mo_link_sender
   logic    nac_replay;
   logic    protocol_error;
 
-  assign afc_in = rx_ctrl_i.afc && session_afc_i && !flush_i && !session_i;
-  assign nac_in = rx_ctrl_i.nac && link_up && !flush_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_afc_q <= 1'b0;
+      rx_nac_q <= 1'b0;
+    end else begin
+      rx_afc_q <= rx_ctrl_i.afc && session_afc_i && !flush_i && !session_i;
+      rx_nac_q <= rx_ctrl_i.nac && link_up && !flush_i;
+    end
+  end
 
-  assign afc_next = rx_ctrl_i.seq + 1'b1;
-  assign afc_offset = count_t'(afc_next - ack_q);
+  always_ff @(posedge clk_i) begin
+    rx_seq_q      <= rx_ctrl_i.seq;
+    rx_seq_next_q <= rx_ctrl_i.seq + 1'b1;
+    rx_limit_q    <= rx_ctrl_i.limit;
+  end
+
+  // An AFC names from the oldest unacknowledged frame less one to the newest sent.
+  assign afc_offset = count_t'(rx_seq_q - ack_less_q);
   assign afc_window_ok = (afc_offset <= unacked_q);
-  assign limit_step = rx_ctrl_i.limit - limit_q;
+  assign limit_step = rx_limit_q - limit_q;
   assign limit_back = afc_seen_q && limit_step[CreditWidth-1];
-  assign afc_ok = afc_in && afc_window_ok && !limit_back;
-  assign afc_frees = afc_ok && (afc_offset != '0);
+  assign afc_ok = rx_afc_q && afc_window_ok && !limit_back && !flush_i && !session_i;
+  assign afc_frees = afc_ok && (rx_seq_q != ack_less_q);
 
-  assign nac_offset = count_t'(rx_ctrl_i.seq - ack_q);
-  assign nac_ok = nac_in && (nac_offset <= unacked_q);
+  // A NAC names from the oldest unacknowledged frame to the next new one. The next
+  // new one asks for nothing, and the frame the running replay started from is a
+  // resend for a replay already under way.
+  assign nac_offset = count_t'(rx_seq_q - ack_q);
+  assign nac_ok = rx_nac_q && (nac_offset <= unacked_q) && !flush_i;
+  assign nac_replay = nac_ok && (rx_seq_q != next_new_q)
+      && !(replay_active_q && rx_seq_q == replay_origin_q);
 
-  // A NAC naming the next new frame asks for nothing, and a NAC naming the frame
-  // the running replay started from is a resend for a replay already under way.
-  assign nac_replay = nac_ok && (nac_offset != unacked_q)
-      && !(replay_active_q && rx_ctrl_i.seq == replay_origin_q);
-
-  assign protocol_error = link_up && ((afc_in && !(afc_window_ok && !limit_back))
-                                      || (nac_in && !nac_ok));
+  assign protocol_error = link_up && ((rx_afc_q && !(afc_window_ok && !limit_back))
+                                      || (rx_nac_q && !(nac_offset <= unacked_q)));
 
   // REPLAY TIMER
-  timer_t timer_q;
-  timer_t timer_reload;
-  logic timer_running;
-  logic timer_expired;
-  logic replay_due;
-  seq_t replay_from;
-  logic limit_hit_q;
-  logic [LimitWidth-1:0] no_progress_q;
-  logic [LimitWidth-1:0] limit_value;
-  logic replay_start;
-  logic replay_refused;
+  timer_t                  timer_q;
+  timer_t                  timer_reload;
+  logic                    timer_running;
+  logic                    timer_expired;
+  logic                    replay_due;
+  seq_t                    replay_from;
+  logic                    limit_hit_q;
+  logic   [LimitWidth-1:0] no_progress_q;
+  logic   [LimitWidth-1:0] limit_value;
+  logic                    replay_start;
+  logic                    replay_refused;
 
   assign timer_reload = (cfg_i.replay_timer == '0) ? timer_t'(1) : cfg_i.replay_timer;
   assign limit_value = (cfg_i.replay_limit == '0) ? LimitWidth'(1) : cfg_i.replay_limit;
@@ -457,7 +472,7 @@ module mo_link_sender
 
   // A NAC and the timer in the same cycle give one replay, from the NAC.
   assign replay_due = (nac_replay || timer_expired) && !limit_hit_q;
-  assign replay_from = nac_replay ? rx_ctrl_i.seq : ack_q;
+  assign replay_from = nac_replay ? rx_seq_q : ack_q;
   assign replay_start = replay_due && (no_progress_q < limit_value);
   assign replay_refused = replay_due && !(no_progress_q < limit_value);
 
@@ -472,38 +487,73 @@ module mo_link_sender
   end
 
   // POINTERS AND REPLAY STATE
-  logic replay_active_d;
-  seq_t replay_ptr_d;
-  logic replay_behind;
+  // Every count and pointer moves by one or takes a value formed from registers,
+  // so the late picks and acknowledgments only select.
+  logic   replay_active_d;
+  seq_t   replay_ptr_d;
+  logic   replay_behind;
+  count_t count_d;
+  count_t unacked_d;
+  count_t unacked_after_afc;
 
   assign push_seq_d = push_seq_q + seq_t'(push);
-  assign next_new_d = next_new_q + seq_t'(take_new);
-  assign ack_d = afc_frees ? afc_next : ack_q;
-  assign free_d = free_q + seq_t'(free_go);
+  assign next_new_d = take_new ? next_new_q + 1'b1 : next_new_q;
+  assign ack_d = afc_frees ? rx_seq_next_q : ack_q;
+  assign free_d = free_go ? free_q + 1'b1 : free_q;
 
-  // Frames of the frame in progress stay held, because the framer could write over
-  // words still to be read once they are freed.
-  assign free_go = (free_q != ack_q) && !(in_frame_q && cur_seq_q == free_q);
+  // A frame is held while it is looked up or read, because once freed the framer
+  // could write over words still to be sent.
+  assign free_go = (free_q != ack_q) && (free_q != look_ptr_q)
+      && !(in_frame_q && cur_seq_q == free_q);
 
+  always_comb begin
+    if (push && !free_go) begin
+      count_d = count_q + 1'b1;
+    end else if (!push && free_go) begin
+      count_d = count_q - 1'b1;
+    end else begin
+      count_d = count_q;
+    end
+  end
+
+  assign unacked_after_afc = take_new ? count_t'(next_new_q - rx_seq_q)
+                                      : count_t'(next_new_less_q - rx_seq_q);
+
+  always_comb begin
+    if (afc_frees) begin
+      unacked_d = unacked_after_afc;
+    end else if (take_new) begin
+      unacked_d = unacked_q + 1'b1;
+    end else begin
+      unacked_d = unacked_q;
+    end
+  end
+
+  // An AFC that overtook the replay moves it on to the oldest unacknowledged frame.
   assign replay_behind = count_t'(replay_ptr_q - ack_q) > unacked_q;
 
   always_comb begin
     replay_ptr_d = replay_ptr_q;
+    replay_active_d = replay_active_q;
     if (replay_start) begin
       replay_ptr_d = replay_from;
+      replay_active_d = 1'b1;
     end else if (take_replay) begin
       replay_ptr_d = look_ptr_q + 1'b1;
+      replay_active_d = (look_ptr_q != next_new_less_q);
     end else if (replay_active_q && replay_behind) begin
       replay_ptr_d = ack_q;
+      replay_active_d = (ack_q != next_new_q);
     end
-    replay_active_d = (replay_active_q || replay_start) && (replay_ptr_d != next_new_d);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_seq_q      <= '0;
       next_new_q      <= '0;
+      next_new_less_q <= '1;
       ack_q           <= '0;
+      ack_less_q      <= '1;
       free_q          <= '0;
       count_q         <= '0;
       unacked_q       <= '0;
@@ -515,7 +565,9 @@ module mo_link_sender
     end else if (flush_i || session_i) begin
       push_seq_q      <= '0;
       next_new_q      <= '0;
+      next_new_less_q <= '1;
       ack_q           <= '0;
+      ack_less_q      <= '1;
       free_q          <= '0;
       count_q         <= '0;
       unacked_q       <= '0;
@@ -529,10 +581,16 @@ module mo_link_sender
       next_new_q      <= next_new_d;
       ack_q           <= ack_d;
       free_q          <= free_d;
-      count_q         <= count_t'(push_seq_d - free_d);
-      unacked_q       <= count_t'(next_new_d - ack_d);
+      count_q         <= count_d;
+      unacked_q       <= unacked_d;
       replay_active_q <= replay_active_d;
       replay_ptr_q    <= replay_ptr_d;
+      if (take_new) begin
+        next_new_less_q <= next_new_q;
+      end
+      if (afc_frees) begin
+        ack_less_q <= rx_seq_q;
+      end
       if (replay_start) begin
         replay_origin_q <= replay_from;
       end
@@ -583,7 +641,7 @@ module mo_link_sender
     end else begin
       if (afc_ok) begin
         afc_seen_q <= 1'b1;
-        limit_q    <= rx_ctrl_i.limit;
+        limit_q    <= rx_limit_q;
       end
       if (take_new) begin
         charged_q <= charged_q + look_charge_q;
@@ -685,8 +743,11 @@ module mo_link_sender
   assert property (take_new |-> afc_seen_q && link_up && !replay_active_q);
   new_frame_exists_a :
   assert property (take_new |-> next_new_q != push_seq_q);
-  replay_in_window_a :
-  assert property (take_replay |-> count_t'(look_ptr_q - ack_q) < unacked_q);
+  replay_sent_before_a :
+  assert property (take_replay |-> count_t'(next_new_q - look_ptr_q) <= count_q
+                   && look_ptr_q != next_new_q);
+  pointer_pairs_a :
+  assert property (ack_less_q == seq_t'(ack_q - 1'b1) && next_new_less_q == seq_t'(next_new_q - 1'b1));
   frame_contiguous_a :
   assert property (in_frame_q |-> !(take_init || take_nac || take_afc || take_frame));
   frame_length_a :
