@@ -75,6 +75,7 @@ module mo_link
   // SENDER AND CONTROL
   ctrl_req_t                       ctrl_req;
   logic                            init_sent;
+  logic                            init_accepted;
   logic                            nac_sent;
   logic                            afc_sent;
   logic                            tx_busy;
@@ -112,14 +113,18 @@ module mo_link
   credit_t                         credit_limit;
   logic                            credit_rise;
 
+  // An INIT counts as sent once the PHY has taken it.
+  assign init_accepted = phy_tx_valid_o && phy_tx_ready_i && phy_tx_ctrl_o
+      && (phy_tx_data_o[TypeLsb+:8] == TypeInit);
+
   // EVENTS AND STATUS
-  link_events_t                    ctl_events;
-  link_events_t                    framer_events;
-  link_events_t                    sender_events;
-  link_events_t                    receiver_events;
-  link_events_t                    deliver_events;
-  link_events_t                    events;
-  link_status_t                    status;
+  link_events_t ctl_events;
+  link_events_t framer_events;
+  link_events_t sender_events;
+  link_events_t receiver_events;
+  link_events_t deliver_events;
+  link_events_t events;
+  link_status_t status;
 
   // Each event field has one driving unit, so OR merges them exactly.
   assign events = ctl_events | framer_events | sender_events | receiver_events | deliver_events;
@@ -179,6 +184,7 @@ module mo_link
       .credit_rise_i   (credit_rise),
       .ctrl_req_o      (ctrl_req),
       .init_sent_i     (init_sent),
+      .init_accepted_i (init_accepted),
       .nac_sent_i      (nac_sent),
       .afc_sent_i      (afc_sent),
       .tx_busy_i       (tx_busy),

@@ -29,6 +29,7 @@ module mo_link_ctl
     input  logic         credit_rise_i,
     output ctrl_req_t    ctrl_req_o,
     input  logic         init_sent_i,
+    input  logic         init_accepted_i,
     input  logic         nac_sent_i,
     input  logic         afc_sent_i,
     input  logic         tx_busy_i,
@@ -91,7 +92,9 @@ module mo_link_ctl
 
   // Bring-up
   logic heard_q;
-  logic init_out_q;  // first INIT of this phase taken by the sender
+  logic init_out_q;  // first INIT of this phase accepted by the PHY
+  logic [2:0] init_queued_q;  // INITs taken by the sender, not yet accepted
+  logic [2:0] init_older_q;  // of those, INITs taken in an earlier phase
   logic hear;
   logic session_afc_q;
 
@@ -136,8 +139,20 @@ module mo_link_ctl
       up_q          <= 1'b0;
       heard_q       <= 1'b0;
       init_out_q    <= 1'b0;
+      init_queued_q <= '0;
+      init_older_q  <= '0;
       session_afc_q <= 1'b0;
     end else begin
+      init_queued_q <= init_queued_q + 3'(init_sent_i) - 3'(init_accepted_i);
+
+      // An INIT of an earlier phase can still wait at the PHY, so only an
+      // acceptance past those counts as this phase's first INIT.
+      if (enter_init) begin
+        init_older_q <= init_queued_q - 3'(init_accepted_i);
+      end else if (init_accepted_i && init_older_q != '0) begin
+        init_older_q <= init_older_q - 1'b1;
+      end
+
       state_q   <= state_d;
       enable_q  <= cfg_i.enable;
       start_q   <= cfg_i.enable && (start_q || start_set) && !init_go;
@@ -155,7 +170,7 @@ module mo_link_ctl
         if (hear) begin
           heard_q <= 1'b1;
         end
-        if (in_init && init_sent_i) begin
+        if (in_init && init_accepted_i && init_older_q == '0) begin
           init_out_q <= 1'b1;
         end
       end
