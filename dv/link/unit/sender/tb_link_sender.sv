@@ -266,6 +266,7 @@ module tb_link_sender;
         if (drv_in_packet) drv_cut = 1'b1;
       end
       if (up_valid && up_ready) begin
+        if (!drv_in_packet && state != LinkUp) fail("first beat of a packet taken while not up");
         if (!drv_in_packet) drv_pkt.session = session_id;
         drv_in_packet = !up_last;
         drv_pos += 8;
@@ -292,13 +293,6 @@ module tb_link_sender;
           up_valid <= 1'b0;
         end
       end
-    end
-  end
-
-  // A first beat is never taken while the link is not up.
-  always @(posedge clk) begin
-    if (rst_n && up_valid && up_ready && !drv_in_packet && state != LinkUp) begin
-      fail("first beat of a packet taken while the link is not up");
     end
   end
 
@@ -1042,6 +1036,8 @@ module tb_link_sender;
       "sender_flush": test_flush(12);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    // Own requests stop so that every word taken has left by the final checks.
+    req_permil = 0;
     wait_cycles(50);
     while (expected.size() != 0 && expected[0].session < session_id) begin
       void'(expected.pop_front());
