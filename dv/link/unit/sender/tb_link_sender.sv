@@ -3,7 +3,12 @@ module tb_link_sender;
 
   import mo_link_pkg::*;
 
+  // The small sizes fill the frame table and the replay buffer more often.
+`ifdef LINK_SMALL
+  localparam mo_link_cfg_t Cfg = MoLinkSmallCfg;
+`else
   localparam mo_link_cfg_t Cfg = MoLinkDefaultCfg;
+`endif
   localparam int unsigned BufAddrWidth = $clog2(Cfg.BufWords);
   localparam int PeerBufWords = 512;
   localparam int Window = 64;
