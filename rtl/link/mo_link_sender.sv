@@ -202,6 +202,9 @@ module mo_link_sender
   logic         nac_taken_q;
   logic         afc_taken_q;
   logic         boundary;
+  logic         init_wanted;
+  logic         nac_wanted;
+  logic         afc_wanted;
   logic         take_init;
   logic         take_nac;
   logic         take_afc;
@@ -212,8 +215,13 @@ module mo_link_sender
   logic         issue_end;
   logic         link_up;
 
-  assign link_up  = (state_i == LinkUp);
+  assign link_up = (state_i == LinkUp);
   assign boundary = !in_frame_q && slot;
+
+  // A request taken in one cycle is still raised in the next.
+  assign init_wanted = ctrl_req_i.init && state_i == LinkInit && !init_taken_q;
+  assign nac_wanted = ctrl_req_i.nac && link_up && !nac_taken_q;
+  assign afc_wanted = ctrl_req_i.afc && state_i != LinkDown && !afc_taken_q;
 
   always_comb begin
     take_init   = 1'b0;
@@ -222,11 +230,11 @@ module mo_link_sender
     take_replay = 1'b0;
     take_new    = 1'b0;
     if (boundary) begin
-      if (ctrl_req_i.init && state_i == LinkInit && !init_taken_q) begin
+      if (init_wanted) begin
         take_init = 1'b1;
-      end else if (ctrl_req_i.nac && link_up && !nac_taken_q) begin
+      end else if (nac_wanted) begin
         take_nac = 1'b1;
-      end else if (ctrl_req_i.afc && state_i != LinkDown && !afc_taken_q) begin
+      end else if (afc_wanted) begin
         take_afc = 1'b1;
       end else if (replay_active_q) begin
         take_replay = link_up && look_fresh;
@@ -291,9 +299,9 @@ module mo_link_sender
   logic                        queue_pop;
 
   always_comb begin
-    if (ctrl_req_i.init && state_i == LinkInit && !init_taken_q) begin
+    if (init_wanted) begin
       ctrl_body = init_body(ctrl_req_i.buf_size, ctrl_req_i.heard);
-    end else if (ctrl_req_i.nac && link_up && !nac_taken_q) begin
+    end else if (nac_wanted) begin
       ctrl_body = nac_body(ctrl_req_i.nac_seq);
     end else begin
       ctrl_body = afc_body(ctrl_req_i.afc_seq, ctrl_req_i.afc_limit);
