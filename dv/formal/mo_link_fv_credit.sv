@@ -17,10 +17,9 @@ module mo_link_fv_credit
     input logic                              push_first_i,
     input logic                              push_last_i,
 
-    input logic      [WordWidth-1:0] buf_rd_data_i,
-    input rx_ctrl_t                  rx_ctrl_i,
-    input ctrl_req_t                 ctrl_req_i,
-    input logic                      phy_ready_i
+    input rx_ctrl_t  rx_ctrl_i,
+    input ctrl_req_t ctrl_req_i,
+    input logic      phy_ready_i
 );
 
   localparam int unsigned BufAddrWidth = $clog2(Cfg.BufWords);
@@ -164,7 +163,7 @@ module mo_link_fv_credit
       .free_words_o         (free_words),
       .buf_rd_o             (buf_rd),
       .buf_rd_addr_o        (buf_rd_addr),
-      .buf_rd_data_i        (buf_rd_data_i),
+      .buf_rd_data_i        ('0),
       .rx_ctrl_i            (rx_ctrl_i),
       .ctrl_req_i           (ctrl_req_i),
       .init_sent_o          (init_sent),
@@ -186,6 +185,16 @@ module mo_link_fv_credit
       .events_o             (events)
   );
 
+  // CHOSEN FRAMES
+  // The checker sees start words as the sender chooses them, not at the port.
+  // The output queue between the two only delays words in order, and watching
+  // at the port would need invariants of the queue contents as well.
+  logic                 chosen;
+  logic [WordWidth-1:0] chosen_word;
+
+  assign chosen      = u_sender.take_frame;
+  assign chosen_word = u_sender.frame_start;
+
   // PROPERTIES
   mo_link_fv_credit_check #(
       .Cfg(Cfg)
@@ -196,11 +205,91 @@ module mo_link_fv_credit
       .session_i    (session_start),
       .session_afc_i(session_afc),
       .rx_ctrl_i    (rx_ctrl_i),
-      .phy_data_i   (phy_data),
-      .phy_ctrl_i   (phy_ctrl),
-      .phy_valid_i  (phy_valid),
-      .phy_ready_i  (phy_ready_i)
+      .phy_data_i   (chosen_word),
+      .phy_ctrl_i   (1'b1),
+      .phy_valid_i  (chosen),
+      .phy_ready_i  (1'b1)
   );
+
+  // INVARIANTS
+  // These tie the checker's counts and limit to the sender's own, so the
+  // induction starts only from states that reset can reach. Between a link down
+  // and the next session the sender has cleared its counts and the checker not.
+  localparam credit_t HalfSpace = credit_t'(1 << (CreditWidth - 1));
+
+  localparam int unsigned IdxWidth = $clog2(Cfg.TableDepth);
+
+  logic live;
+
+  assign live = state == LinkUp || (state == LinkInit && !session_start);
+
+  always_comb begin
+    if (rst_ni) begin
+      if (live) begin
+        counts_match :
+        assert (u_check.next_q == u_sender.next_new_q && u_check.sent_q == u_sender.charged_q);
+      end
+      if (u_sender.afc_seen_q) begin
+        limit_behind :
+        assert (u_check.afc_seen_q && credit_t'(u_check.limit_q - u_sender.limit_q) < HalfSpace);
+        sender_slack : assert (credit_t'(u_sender.limit_q - u_sender.charged_q) < HalfSpace);
+      end
+      if (!u_sender.afc_seen_q) begin
+        sender_fresh : assert (u_sender.limit_q == '0 && u_sender.charged_q == '0);
+      end
+      // The credit left trails the limit and the charge by a cycle, and a frame
+      // taken in that cycle keeps the sender inside its frame until it is exact.
+      if (!u_sender.in_frame_q) begin
+        credit_trails :
+        assert (credit_t'(u_sender.limit_q - u_sender.charged_q - u_sender.credit_left_q)
+                < HalfSpace);
+      end
+      if (u_check.afc_seen_q) begin
+        check_slack : assert (credit_t'(u_check.limit_q - u_check.sent_q) < HalfSpace);
+      end
+      if (u_sender.rx_afc_q) begin
+        pending_limit :
+        assert (u_check.afc_seen_q && credit_t'(u_check.limit_q - u_sender.rx_limit_q) < HalfSpace
+                && credit_t'(u_sender.rx_limit_q - u_sender.charged_q) < HalfSpace);
+      end
+      if (u_sender.replay_active_q) begin
+        replay_not_new : assert (u_sender.replay_ptr_q != u_sender.next_new_q);
+      end
+      copies :
+      assert (u_sender.next_new_less_q == u_sender.next_new_q - 1'b1
+              && u_sender.ack_less_q == u_sender.ack_q - 1'b1
+              && u_sender.rx_seq_next_q == u_sender.rx_seq_q + 1'b1);
+
+      // Frame table
+      table_range :
+      assert (u_sender.count_q <= 8'(Cfg.TableDepth) && u_sender.unacked_q <= u_sender.count_q);
+      table_count_match : assert (u_sender.count_q == 8'(u_sender.push_seq_q - u_sender.free_q));
+      table_unacked_match : assert (u_sender.unacked_q == 8'(u_sender.next_new_q - u_sender.ack_q));
+      table_sent_held : assert (8'(u_sender.next_new_q - u_sender.free_q) <= u_sender.count_q);
+      table_acked_sent :
+      assert (8'(u_sender.ack_q - u_sender.free_q) <= 8'(u_sender.next_new_q - u_sender.free_q));
+      look_charge :
+      assert (u_sender.look_charge_q == frame_charge(
+          u_sender.look_q.bytes
+      ) && u_sender.look_words_q == frame_words(
+          u_sender.look_q.bytes
+      ));
+      if (u_sender.look_exists_q) begin
+        look_bytes :
+        assert (u_sender.look_q.bytes != '0 && u_sender.look_q.bytes <= cfg_i.max_payload);
+      end
+    end
+  end
+
+  // Entries from the oldest held frame up to the next push hold real frames.
+  for (genvar i = 0; i < Cfg.TableDepth; i++) begin : gen_entry
+    always_comb begin
+      if (rst_ni && 8'(IdxWidth'(IdxWidth'(i) - u_sender.free_q[IdxWidth-1:0])) < u_sender.count_q) begin
+        entry_bytes :
+        assert (u_sender.table_q[i].bytes != '0 && u_sender.table_q[i].bytes <= cfg_i.max_payload);
+      end
+    end
+  end
 
   // COVERS
   always_ff @(posedge clk_i) begin

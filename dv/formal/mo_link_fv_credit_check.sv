@@ -100,10 +100,14 @@ module mo_link_fv_credit_check
     end
   end
 
-  // The peer never advertises more than half the credit space beyond the charge sent.
+  // The peer never advertises more than half the credit space beyond the charge
+  // sent, and its limits never move back. A limit that moves back ends the
+  // session, which the free link state of the proofs does not follow. Every AFC
+  // is held to this, since the sender may ignore ones that the check takes.
   always_comb begin
-    if (rst_ni && limit_taken) begin
+    if (rst_ni && rx_ctrl_i.afc && session_afc_i) begin
       assume (credit_t'(rx_ctrl_i.limit - sent_q) < HalfSpace);
+      assume (!afc_seen_q || credit_t'(rx_ctrl_i.limit - limit_q) < HalfSpace);
     end
   end
 `else

@@ -3,7 +3,8 @@ module mo_link_fv_order_check
   import mo_link_pkg::*;
 #(
     parameter mo_link_cfg_t Cfg = MoLinkDefaultCfg,
-    parameter int unsigned QueueDepth = 4  // good frames ended and not yet committed
+    parameter int unsigned QueueDepth = 4,  // good frames ended and not yet committed
+    parameter bit CheckCrc = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,7 +40,7 @@ module mo_link_fv_order_check
 
   // FRAMES AT THE PORT
   // Frame boundaries follow the specification's rules, and a frame counts as
-  // good only with its CRC-32, its word count and no symbol error.
+  // good only with its word count, no symbol error and, with CheckCrc, its CRC-32.
   logic   [              7:0] word_type;
   logic                       is_start;
   logic                       is_end;
@@ -49,6 +50,8 @@ module mo_link_fv_order_check
   logic   [             31:0] crc_q;
   logic                       bad_q;
   logic   [FrameWordsWidth:0] words_q;
+  logic                       words_ok;
+  logic                       crc_ok;
   logic                       ended_good;
 
   assign word_type = phy_data_i[TypeLsb+:8];
@@ -59,10 +62,10 @@ module mo_link_fv_order_check
   assign word_frame.first = phy_data_i[FirstBit];
   assign word_frame.last = phy_data_i[LastBit];
 
-  assign ended_good = phy_valid_i && in_frame_q && is_end && !bad_q && !phy_err_i
-                   && words_q == (FrameWordsWidth + 1)'(frame_words(
-      frame_q.bytes
-  )) && crc_q == phy_data_i[31:0];
+  assign words_ok = words_q == (FrameWordsWidth + 1)'(frame_words(frame_q.bytes));
+  assign crc_ok = !CheckCrc || crc_q == phy_data_i[31:0];
+  assign ended_good = phy_valid_i && in_frame_q && is_end && !bad_q && !phy_err_i && words_ok
+                   && crc_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

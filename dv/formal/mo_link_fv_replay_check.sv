@@ -41,6 +41,7 @@ module mo_link_fv_replay_check
   // a session AFC inside the window has covered.
   logic push_fire;
   logic waiting_q;
+  logic live_q;  // from a session start to the next link down
   logic new_frame;
   seq_t push_count_q;
   seq_t sent_count_q;
@@ -51,7 +52,8 @@ module mo_link_fv_replay_check
   seq_t acked;
 
   assign push_fire = push_valid_i && push_ready_i;
-  assign new_frame = phy_valid_i && !waiting_q && phy_ctrl_i && phy_data_i[TypeLsb+:8] == TypeStart
+  // The frame that the sender finishes after link down belongs to the old session.
+  assign new_frame = live_q && phy_valid_i && !waiting_q && phy_ctrl_i && phy_data_i[TypeLsb+:8] == TypeStart
                   && phy_data_i[SeqLsb+:SeqWidth] == sent_count_q;
   assign sent_now = sent_count_q + seq_t'(new_frame);
 
@@ -74,12 +76,18 @@ module mo_link_fv_replay_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q    <= 1'b0;
+      live_q       <= 1'b0;
       push_count_q <= '0;
       sent_count_q <= '0;
       free_count_q <= '0;
       acked_q      <= '0;
     end else begin
       waiting_q <= phy_valid_i && !phy_ready_i;
+      if (session_i) begin
+        live_q <= 1'b1;
+      end else if (flush_i) begin
+        live_q <= 1'b0;
+      end
       if (session_i || flush_i) begin
         push_count_q <= '0;
         sent_count_q <= '0;

@@ -63,4 +63,13 @@ module mo_link_fv_state
   assign down_o        = state_q == LinkDown && prev_q != LinkDown;
   assign session_afc_o = state_q == LinkUp || (state_q == LinkInit && heard_q);
 
+  // Pairs of successive states that the transitions allow
+  always_comb begin
+    if (rst_ni) begin
+      state_pair : assert (state_q != LinkUp || prev_q != LinkDown);
+      state_pair_init : assert (state_q != LinkInit || prev_q != LinkUp);
+      heard_in_init : assert (!heard_q || state_q == LinkInit);
+    end
+  end
+
 endmodule
