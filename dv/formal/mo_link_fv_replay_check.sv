@@ -59,11 +59,7 @@ module mo_link_fv_replay_check
 
   // An AFC naming a covers the frames up to a, and counts only when a lies from
   // the oldest frame held less one to the newest frame offered.
-  logic afc_ahead;
-
   assign afc_reach = rx_ctrl_i.seq + 1'b1 - free_count_q;
-  assign afc_ahead = rx_ctrl_i.afc && session_afc_i && afc_reach > seq_t'(sent_now - free_count_q)
-                  && afc_reach < seq_t'(1 << (SeqWidth - 1));
 
   always_comb begin
     acked = acked_q;
@@ -126,10 +122,12 @@ module mo_link_fv_replay_check
     logic                    written;
     logic                    covered;
     logic                    freed;
+    logic                    unpushed;
     logic                    held;
     logic                    released;
     logic [BufAddrWidth-1:0] offset;
 
+    assign unpushed = word_q[w] == WordWritten;
     assign held = word_q[w] == WordHeld;
     assign released = word_q[w] == WordReleased;
 
@@ -139,7 +137,7 @@ module mo_link_fv_replay_check
     assign freed = free_valid_i && held && frame_q[w] == free_count_q;
 
     assign write_bad[w] = written && word_q[w] != WordFree && !released;
-    assign push_bad[w] = covered && word_q[w] != WordWritten && !written;
+    assign push_bad[w] = covered && !unpushed && !written;
     assign read_bad[w] = rd_i && rd_addr_i == watch_i[w] && !held && !released;
     assign size_bad[w] = freed && free_words_i != size_q[w];
 
@@ -184,14 +182,6 @@ module mo_link_fv_replay_check
     end
   end
 
-  // The sender counts a frame as sent once it has chosen it, a few cycles before
-  // the port shows it. An AFC ahead of the port would be taken in that gap, and
-  // no peer can send one, so none is.
-  always_comb begin
-    if (rst_ni) begin
-      assume (!afc_ahead);
-    end
-  end
 `else
   default clocking cb @(posedge clk_i);
   endclocking
