@@ -74,19 +74,24 @@ module mo_link_fv_order_check
       crc_q      <= '0;
       bad_q      <= 1'b0;
       words_q    <= '0;
-    end else if (phy_valid_i) begin
-      if (phy_ctrl_i) begin
+    end else begin
+      if (phy_valid_i && phy_ctrl_i) begin
         in_frame_q <= is_start;
         frame_q    <= word_frame;
         crc_q      <= crc32_word(Crc32Init, phy_data_i);
         bad_q      <= phy_err_i;
         words_q    <= '0;
-      end else if (in_frame_q) begin
+      end else if (phy_valid_i && in_frame_q) begin
         crc_q <= crc32_word(crc_q, phy_data_i);
         bad_q <= bad_q || phy_err_i;
         if (words_q <= (FrameWordsWidth + 1)'(MaxFrameWords)) begin
           words_q <= words_q + 1'b1;
         end
+      end
+
+      // A frame still open at link down is dropped.
+      if (flush_i && !(phy_valid_i && is_start)) begin
+        in_frame_q <= 1'b0;
       end
     end
   end
@@ -135,7 +140,7 @@ module mo_link_fv_order_check
     end else begin
       if (ended_good) begin
         entry_q <= {entry_q[QueueDepth-2:0], frame_q};
-        live_q  <= {kept[QueueDepth-2:0], 1'b1};
+        live_q  <= {kept[QueueDepth-2:0], !session_i && !flush_i};
       end else begin
         live_q <= kept;
       end
