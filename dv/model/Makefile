@@ -5,6 +5,7 @@ BUILD      ?= /tmp/mo-model
 TIME_LIMIT ?= 300
 
 SRC := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+MODELS := $(SRC)/tag_protocol.m $(SRC)/recovery_pipeline.m $(SRC)/link_protocol.m
 
 # RUNS
 # Each run is a copy of one model with some constants edited, so the .m
@@ -21,7 +22,17 @@ pipe_receive_edits    := RECOVERY=false
 pipe_recovery_model   := recovery_pipeline
 pipe_recovery_edits   := Segments=1
 
-RUNS := tag_software tag_escalation tag_descriptors pipe_receive pipe_recovery
+link_traffic_model    := link_protocol
+link_traffic_edits    := ResetBudget=0
+link_reset_model      := link_protocol
+link_reset_edits      :=
+link_two_way_model    := link_protocol
+link_two_way_edits    := Senders=2 NumPackets=1 Window=2 ResetBudget=0
+link_bringup_model    := link_protocol
+link_bringup_edits    := NumPackets=1 REFRESH=false CHECK_DRAIN=false
+
+RUNS := tag_software tag_escalation tag_descriptors pipe_receive pipe_recovery \
+        link_traffic link_reset link_two_way link_bringup
 
 # COUNTEREXAMPLES (directed test, run, rule switched back)
 CEX := \
@@ -81,7 +92,7 @@ define build_and_run
 	echo $$status > $(2).status
 endef
 
-$(BUILD)/%.pass: $(SRC)/tag_protocol.m $(SRC)/recovery_pipeline.m $(SRC)/Makefile
+$(BUILD)/%.pass: $(MODELS) $(SRC)/Makefile
 	$(call edit_model,$($*_model),$(BUILD)/$*.m,$($*_edits))
 	$(call build_and_run,$(BUILD)/$*.m,$(BUILD)/$*)
 	@status=$$(cat $(BUILD)/$*.status); \
@@ -97,7 +108,7 @@ $(BUILD)/%.pass: $(SRC)/tag_protocol.m $(SRC)/recovery_pipeline.m $(SRC)/Makefil
 
 # A counterexample run passes only if the verifier reports an error, and
 # keeps the trace as the directed test's stimulus.
-$(BUILD)/cex/%.fail: $(SRC)/tag_protocol.m $(SRC)/recovery_pipeline.m $(SRC)/Makefile
+$(BUILD)/cex/%.fail: $(MODELS) $(SRC)/Makefile
 	$(eval entry := $(filter $*:%,$(CEX)))
 	$(eval run := $(word 2,$(subst :, ,$(entry))))
 	$(eval edit := $(word 3,$(subst :, ,$(entry))))
