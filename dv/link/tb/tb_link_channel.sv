@@ -160,6 +160,16 @@ module tb_link_channel
     int unsigned seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     rng = new(seed, 1000 + Stream);
+    words_in = 0;
+    words_out = 0;
+    words_dropped = 0;
+    words_corrupted = 0;
+    ctrl_flips = 0;
+    symbol_errors = 0;
+    frames_seen = 0;
+    frames_corrupted = 0;
+    one_shots_done = 0;
+    frame_marked = 1'b0;
   end
 
   always @(posedge clk_i or negedge rst_ni) begin

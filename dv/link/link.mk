@@ -1,0 +1,36 @@
+# LINK-LAYER TESTBENCHES
+# LINK_RTL_DIR may point to another copy of the link RTL, so that the benches
+# can run against units that are not yet on this branch.
+LINK_RTL_DIR ?= rtl/link
+LINK_TB_DIR := dv/link/tb
+LINK_BUILD := $(BUILD)/link
+LINK_PAIR_LIST := dv/link/tests/testlist_pair
+
+link_rtl_units = $(sort $(wildcard $(LINK_RTL_DIR)/mo_link_*.sv))
+link_rtl_sources = rtl/common/mo_ram_pkg.sv $(LINK_RTL_DIR)/mo_link_pkg.sv \
+  $(filter-out %/mo_link_pkg.sv,$(filter %_pkg.sv,$(link_rtl_units))) \
+  $(foreach m,$(COMMON),rtl/common/$(m).sv) \
+  $(filter-out %_pkg.sv,$(link_rtl_units)) $(LINK_RTL_DIR)/mo_link.sv
+LINK_TB_COMMON = $(addprefix $(LINK_TB_DIR)/,tb_link_pkg.sv tb_link_model_pkg.sv tb_link_channel.sv)
+LINK_PAIR_SOURCES = $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_COMMON) $(LINK_TB_DIR)/tb_link_pair.sv
+
+# Other link benches add their builds and suites here.
+LINK_BUILDS := link-build-pair
+LINK_SUITES = --suite link-pair $(LINK_PAIR_LIST) 0 '$(LINK_BUILD)/pair/tb_link_pair $(TB_RUN_FLAGS) {plusargs}'
+LINK_FIRST := --first 'link-pair/perf_errors' --first 'link-pair/pair_sizes' --first 'link-pair/pair_stalls'
+
+.PHONY: link-test link-build link-build-pair link-run
+
+link-build-pair: $(BUILD)/.dir
+	$(call tb_build,tb_link_pair,$(LINK_PAIR_SOURCES),$(LINK_BUILD)/pair,$(LINK_BUILD)/pair.build.log,the link pair bench)
+
+link-build:
+	@$(MAKE) --no-print-directory $(sub_jobs) $(LINK_BUILDS)
+
+link-test: link-build
+	@$(RUNNER) $(LINK_FIRST) $(LINK_SUITES)
+
+# One test of the pair bench: make link-run TEST=name SEED=n PLUSARGS='+A=1'
+link-run: link-build-pair
+	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
+	$(LINK_BUILD)/pair/tb_link_pair $(subst {seed},$(SEED),$(TB_RUN_FLAGS)) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
