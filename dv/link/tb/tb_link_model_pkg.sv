@@ -10,6 +10,7 @@ package tb_link_model_pkg;
     static function void error(string text);
       errors++;
       $display("[%0t] ERROR %s", $time, text);
+      $error("%s", text);
     endfunction
 
     static function void check(bit ok, string text);
@@ -467,13 +468,14 @@ package tb_link_model_pkg;
 
     function void check_afc_offer(logic [63:0] data);
       logic [7:0] ack = data[55:48];
+      logic [7:0] next = ack + 8'd1;
       longint unsigned limit = data[47:32];
       longint unsigned low = buf_words + value_at(left_history, cycle > lag ? cycle - lag : 0);
       longint unsigned high = buf_words + committed_charge;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: AFC sent with a bad CRC-16", name));
       tb_link_log::check(
-          held_within(expected_history, 64'(ack + 8'd1), cycle > lag ? cycle - lag : 0), $sformatf(
+          held_within(expected_history, 64'(next), cycle > lag ? cycle - lag : 0), $sformatf(
           "%s: AFC acknowledges %0d while the expected number is %0d", name, ack, expected));
       tb_link_log::check(
           credit_distance(low, limit) <= credit_distance(low, high), $sformatf(

@@ -123,6 +123,7 @@ module tb_link_pair;
   int unsigned nac_timer = 512;
   tb_link_rng rng;
   tb_link_model model[2];
+  bit env_ready = 1'b0;  // models built, so the monitors may run
 
   // Upper stream behaviour
   int unsigned source_gap_percent[2];
@@ -142,17 +143,37 @@ module tb_link_pair;
   bytes_t source_packet[2];
   bit source_busy[2];
 
+  // Stream inputs of the design change at the falling edge.
   for (genvar e = 0; e < 2; e++) begin : g_source
-    always @(posedge clk or negedge rst_n) begin
+    logic [63:0] next_data;
+    logic [7:0] next_keep;
+    logic next_last;
+    logic next_valid;
+
+    always @(negedge clk or negedge rst_n) begin
       if (!rst_n) begin
         up_tx_valid[e] <= 1'b0;
         up_tx_data[e]  <= '0;
         up_tx_keep[e]  <= '0;
         up_tx_last[e]  <= 1'b0;
-        source_busy[e] = 1'b0;
       end else begin
+        up_tx_valid[e] <= next_valid;
+        up_tx_data[e]  <= next_data;
+        up_tx_keep[e]  <= next_keep;
+        up_tx_last[e]  <= next_last;
+      end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_valid = 1'b0;
+        next_data = '0;
+        next_keep = '0;
+        next_last = 1'b0;
+        source_busy[e] = 1'b0;
+      end else if (env_ready) begin
         if (up_tx_valid[e] && up_tx_ready[e]) begin
-          int unsigned bytes = up_tx_last[e] ? keep_bytes(up_tx_keep[e]) : 8;
+          automatic int unsigned bytes = up_tx_last[e] ? keep_bytes(up_tx_keep[e]) : 8;
           for (int b = 0; b < bytes; b++) taking[e].push_back(up_tx_data[e][8*b+:8]);
           model[e].up_tx_beat(up_tx_data[e], up_tx_keep[e], up_tx_last[e]);
           source_beat[e]++;
@@ -173,21 +194,21 @@ module tb_link_pair;
 
         if (!(up_tx_valid[e] && !up_tx_ready[e])) begin
           if (source_busy[e] && !rng.chance(source_gap_percent[e])) begin
-            int unsigned size = source_packet[e].size();
-            int unsigned first = source_beat[e] * 8;
-            bit last = first + 8 >= size;
-            logic [63:0] data = '0;
+            automatic int unsigned size = source_packet[e].size();
+            automatic int unsigned first = source_beat[e] * 8;
+            automatic bit last = first + 8 >= size;
+            automatic logic [63:0] data = '0;
             for (int b = 0; b < 8 && first + b < size; b++)
             data[8*b+:8] = source_packet[e][first+b];
             for (int b = size - first; last && b < 8; b++) data[8*b+:8] = rng.byte_value();
-            up_tx_data[e] <= data;
-            up_tx_last[e] <= last;
-            if (!last) up_tx_keep[e] <= 8'(rng.next());
-            else if (size % 8 == 0 && keep_zero_allowed && rng.chance(10)) up_tx_keep[e] <= 8'h00;
-            else up_tx_keep[e] <= keep_of(size - first);
-            up_tx_valid[e] <= 1'b1;
+            next_data = data;
+            next_last = last;
+            if (!last) next_keep = 8'(rng.next());
+            else if (size % 8 == 0 && keep_zero_allowed && rng.chance(10)) next_keep = 8'h00;
+            else next_keep = keep_of(size - first);
+            next_valid = 1'b1;
           end else begin
-            up_tx_valid[e] <= 1'b0;
+            next_valid = 1'b0;
           end
         end
       end
@@ -235,12 +256,19 @@ module tb_link_pair;
   endfunction
 
   for (genvar e = 0; e < 2; e++) begin : g_sink
+    logic next_ready;
+
+    always @(negedge clk or negedge rst_n) begin
+      if (!rst_n) up_rx_ready[e] <= 1'b0;
+      else up_rx_ready[e] <= next_ready;
+    end
+
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        up_rx_ready[e] <= 1'b0;
-        stall_left[e]   = 0;
+        next_ready = 1'b0;
+        stall_left[e] = 0;
         rx_in_packet[e] = 1'b0;
-      end else begin
+      end else if (env_ready) begin
         if (up_rx_valid[e] && !rx_in_packet[e]) begin
           if (first_end_cycle[e].size() > 0) begin
             rx_latency_sample(e, cycle - first_end_cycle[e].pop_front());
@@ -248,9 +276,9 @@ module tb_link_pair;
           rx_in_packet[e] = 1'b1;
         end
         if (up_rx_valid[e] && up_rx_ready[e]) begin
-          bit cut = up_rx_last[e] && up_rx_keep[e] == 8'h00 && up_rx_data[e] == '0;
+          automatic bit cut = up_rx_last[e] && up_rx_keep[e] == 8'h00 && up_rx_data[e] == '0;
           if (!cut) begin
-            int unsigned bytes = up_rx_last[e] ? keep_bytes(up_rx_keep[e]) : 8;
+            automatic int unsigned bytes = up_rx_last[e] ? keep_bytes(up_rx_keep[e]) : 8;
             model[e].up_rx_beat(up_rx_data[e], up_rx_keep[e], up_rx_last[e]);
             for (int b = 0; b < bytes; b++) delivering[e].push_back(up_rx_data[e][8*b+:8]);
           end
@@ -264,7 +292,7 @@ module tb_link_pair;
         if (stall_left[e] > 0) stall_left[e]--;
         else if (rng.one_in(sink_long_stall_one_in[e]))
           stall_left[e] = rng.range(1, sink_long_stall_cycles[e]);
-        up_rx_ready[e] <= stall_left[e] == 0 && !rng.chance(sink_stall_percent[e]);
+        next_ready = stall_left[e] == 0 && !rng.chance(sink_stall_percent[e]);
       end
     end
   end
@@ -289,16 +317,16 @@ module tb_link_pair;
     if (!rst_n) begin
       cycle <= 0;
       for (int e = 0; e < 2; e++) tx_held[e] = 1'b0;
-    end else begin
+    end else if (env_ready) begin
       cycle <= cycle + 1;
       for (int e = 0; e < 2; e++) begin
         model[e].cycle = cycle;
 
         // Receive port
         if (phy_rx_valid[e]) begin
-          longint unsigned committed = model[e].frames_committed_total;
-          bit first = model[e].frame_start[39];
-          bit was_in_packet = model[e].rx_in_packet;
+          automatic longint unsigned committed = model[e].frames_committed_total;
+          automatic bit first = model[e].frame_start[39];
+          automatic bit was_in_packet = model[e].rx_in_packet;
           model[e].rx_word(phy_rx_ctrl[e], phy_rx_err[e], phy_rx_data[e]);
           if (model[e].frames_committed_total != committed && first && !was_in_packet)
             first_end_cycle[e].push_back(cycle);
@@ -306,10 +334,10 @@ module tb_link_pair;
 
         // Transmit port
         if (phy_tx_valid[e] && !tx_held[e]) begin
-          tb_word_kind_e kind = word_kind(phy_tx_ctrl[e], phy_tx_data[e]);
+          automatic tb_word_kind_e kind = word_kind(phy_tx_ctrl[e], phy_tx_data[e]);
           if (kind == KindStart && !model[e].tx_in_frame && phy_tx_data[e][55:48] == model[e].next_new
               && phy_tx_data[e][39] && last_beat_cycle[e].size() > 0) begin
-            longint unsigned taken_at = last_beat_cycle[e].pop_front();
+            automatic longint unsigned taken_at = last_beat_cycle[e].pop_front();
             if (taken_at != '1 && measure_latency) begin
               if (cycle - taken_at > tx_latency_max[e]) tx_latency_max[e] = cycle - taken_at;
               tx_latency_count[e]++;
@@ -318,7 +346,7 @@ module tb_link_pair;
           model[e].tx_offer(phy_tx_ctrl[e], phy_tx_data[e]);
         end
         if (phy_tx_valid[e] && phy_tx_ready[e]) begin
-          tb_word_kind_e kind = word_kind(phy_tx_ctrl[e], phy_tx_data[e]);
+          automatic tb_word_kind_e kind = word_kind(phy_tx_ctrl[e], phy_tx_data[e]);
           if (kind == KindStart && !model[e].tx_in_frame)
             tx_new_frame[e] = phy_tx_data[e][55:48] == model[e].next_new;
           if (kind == KindPayload && tx_new_frame[e]) new_payload_words[e]++;
@@ -967,10 +995,12 @@ module tb_link_pair;
       sink_stall_percent[e] = 10;
     end
     begin
-      int unsigned ready_low = 0;
+      automatic int unsigned ready_low = 0;
       void'($value$plusargs("READY_LOW=%d", ready_low));
       set_ready_low(ready_low);
     end
+
+    env_ready = 1'b1;
 
     // Reset is pulled low after time zero so that its edge reaches every flop
     #0.2 rst_n = 1'b0;
@@ -1048,9 +1078,14 @@ module tb_link_pair;
     wire up_ready = up_tx_ready[e];
     wire interrupt = irq[e];
 
-    a_up_rx_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     rx_valid && !rx_ready |=> rx_valid && $stable(
+    a_up_rx_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
+    else
+      tb_link_log::error($sformatf(
+                         "end %0d: upper receive valid dropped before the beat was taken", e));
+
+    a_up_rx_beat_held :
+    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> $stable(
         rx_data
     ) && $stable(
         rx_keep
@@ -1058,7 +1093,22 @@ module tb_link_pair;
         rx_last
     ))
     else
-      tb_link_log::error($sformatf("end %0d: upper receive beat changed before it was taken", e));
+      tb_link_log::error($sformatf(
+                         "end %0d: upper receive beat changed before it was taken (data 0x%016x to 0x%016x, keep 0x%02x to 0x%02x, last %0d to %0d)",
+                         e,
+                         $past(
+                             rx_data
+                         ),
+                         rx_data,
+                         $past(
+                             rx_keep
+                         ),
+                         rx_keep,
+                         $past(
+                             rx_last
+                         ),
+                         rx_last
+                         ));
 
     a_phy_tx_held :
     assert property (@(posedge clk) disable iff (!rst_n)
