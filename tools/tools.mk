@@ -36,6 +36,21 @@ SIM_SUITES = $(foreach b,$(UNIT_BENCHES),--suite poppy-unit-$(b) dv/unit/$(b)/te
 sim-prepare:
 	@mkdir -p $(SIM_CACHE)
 
+# The link benches run in Poppy as well, in four states, from the same sources
+# and test lists as their Verilator builds.
+LINK_SIM_SUITES = --suite poppy-link-pair $(LINK_PAIR_LIST) 0 \
+  'poppy sim $(LINK_PAIR_SOURCES) --top tb_link_pair $(POPPY_FLAGS) --seed {seed} {plusargs}'
+
+.PHONY: link-test-sim link-run-sim
+
+link-test-sim: $(BUILD)/.dir sim-prepare
+	@$(RUNNER) $(LINK_SIM_SUITES)
+
+# One link pair test in Poppy: make link-run-sim TEST=name SEED=n PLUSARGS='+A=1'
+link-run-sim: sim-prepare
+	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
+	poppy sim $(LINK_PAIR_SOURCES) --top tb_link_pair $(POPPY_FLAGS) --seed $(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
+
 # One test in Poppy: make run-sim TEST=name SEED=n PLUSARGS='+A=1'
 run-sim:
 	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
