@@ -27,8 +27,9 @@ link-build-pair: $(BUILD)/.dir
 link-build:
 	@$(MAKE) --no-print-directory $(sub_jobs) $(LINK_BUILDS)
 
-link-test: link-build
-	@$(RUNNER) $(LINK_FIRST) $(LINK_SUITES)
+# The second simulator's suites, when the tools include gives them, run in the same call.
+link-test: link-build $(BUILD)/.dir sim-prepare
+	@$(RUNNER) $(LINK_FIRST) $(LINK_SUITES) $(LINK_SIM_SUITES)
 
 # One test of the pair bench: make link-run TEST=name SEED=n PLUSARGS='+A=1'
 link-run: link-build-pair
