@@ -90,6 +90,7 @@ package tb_link_model_pkg;
     int unsigned max_payload = 256;
     int unsigned lag = 16;  // cycles the design may take to act on a word at its port
     longint unsigned cycle;
+    bit enabled = 1'b1;  // cleared once the session can no longer be followed word by word
 
     typedef enum int unsigned {
       StateDown,
@@ -216,6 +217,7 @@ package tb_link_model_pkg;
     // RECEIVE
     function void rx_word(logic ctrl, logic err, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
+      if (!enabled) return;
       if (state == StateDown) return;
 
       if (in_frame) begin
@@ -335,6 +337,7 @@ package tb_link_model_pkg;
     function void up_rx_beat(logic [63:0] data, logic [7:0] keep, logic last);
       tb_beat_t beat;
       bit match = 1'b1;
+      if (!enabled) return;
       if (rx_expect.size() == 0) begin
         tb_link_log::error(
             $sformatf("%s: upper receive beat 0x%016x with no committed frame behind it", name, data
@@ -436,6 +439,7 @@ package tb_link_model_pkg;
     // TRANSMIT
     function void up_tx_beat(logic [63:0] data, logic [7:0] keep, logic last);
       int unsigned bytes = last ? keep_bytes(keep) : 8;
+      if (!enabled) return;
       for (int b = 0; b < bytes; b++) build_bytes.push_back(data[8*b+:8]);
       if (last || build_bytes.size() >= max_payload) begin
         tx_expect.push_back('{bytes: build_bytes, first: build_first, last: last});
@@ -447,6 +451,7 @@ package tb_link_model_pkg;
     // First cycle a word is offered on the PHY transmit port
     function void tx_offer(logic ctrl, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
+      if (!enabled) return;
       offer_cycle = cycle;
       if (tx_in_frame) return;
       case (kind)
@@ -513,6 +518,7 @@ package tb_link_model_pkg;
     // Word taken by the PHY
     function void tx_word(logic ctrl, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
+      if (!enabled) return;
       if (tx_in_frame) begin
         tx_frame.push_back('{ctrl: ctrl, err: 1'b0, data: data});
         if (kind == KindEnd) begin

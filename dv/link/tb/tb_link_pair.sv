@@ -224,34 +224,43 @@ module tb_link_pair;
   bit rx_in_packet[2];
   longint unsigned first_end_cycle[2][$];  // end word of each first frame, at the PHY receive port
 
+  function automatic bit same_start(bytes_t packet, bytes_t sent, bit cut);
+    if (cut ? packet.size() >= sent.size() : packet.size() != sent.size()) return 1'b0;
+    for (int i = 0; i < packet.size(); i++) if (packet[i] != sent[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A cut packet may be one that the sender is still taking, because a packet
+  // partly taken at link down is taken to its last beat and discarded.
   function automatic void check_delivered(int unsigned e, bytes_t packet, bit cut);
     int unsigned from = 1 - e;
+    int unsigned index = delivered[e];
     bit found = 1'b0;
-    while (delivered[e] < taken[from].size()) begin
-      bytes_t sent = taken[from][delivered[e]];
-      bit same = cut ? packet.size() < sent.size() : packet.size() == sent.size();
-      for (int i = 0; same && i < packet.size(); i++) if (packet[i] != sent[i]) same = 1'b0;
-      delivered[e]++;
-      if (same) begin
-        found = 1'b1;
-        break;
-      end
-      if (!relaxed[e]) begin
+    while (!found && index < taken[from].size()) begin
+      found = same_start(packet, taken[from][index], cut);
+      if (!found && !relaxed[e]) begin
         tb_link_log::error($sformatf(
                            "end %0d: packet %0d of %0d bytes differs from the one sent (%0d bytes)",
                            e,
-                           delivered[e] - 1,
+                           index,
                            packet.size(),
-                           sent.size()
+                           taken[from][index].size()
                            ));
+        delivered[e]++;
         return;
       end
+      index++;
+    end
+    if (!found && cut && same_start(packet, taking[from], 1'b1)) begin
+      found = 1'b1;
+      index = taken[from].size() + 1;
     end
     tb_link_log::check(
         found, $sformatf(
         "end %0d: delivered packet of %0d bytes matches nothing sent", e, packet.size()));
     tb_link_log::check(!cut || relaxed[e], $sformatf(
                        "end %0d: packet cut short while the link stayed up", e));
+    if (found) delivered[e] = index;
     if (cut) cut_packets[e]++;
   endfunction
 
@@ -890,6 +899,77 @@ module tb_link_pair;
     check_at_rest();
   endtask
 
+  // End 0 is disabled and enabled again in mid-traffic, and end 1 sees its peer
+  // restart. Packets in flight may be lost, so the models stop following the
+  // words and the scoreboard alone checks order, duplicates and cut packets.
+  task automatic test_restart();
+    logic [31:0] status;
+    int unsigned polls = 0;
+    link_must_stay_up = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      sink_stall_percent[e] = 5;
+      source_gap_percent[e] = 5;
+    end
+    bring_up();
+    reg_write(0, RegCtrl, 32'h3);
+    reg_write(1, RegCtrl, 32'h3);
+    queue_random(0, 30);
+    queue_random(1, 30);
+    repeat (rng.range(6000, 12000)) @(posedge clk);
+
+    for (int e = 0; e < 2; e++) begin
+      model[e].enabled = 1'b0;
+      relaxed[e] = 1'b1;
+    end
+    reg_write(0, RegCtrl, 32'h0);
+    repeat (rng.range(1, 200)) @(posedge clk);
+    reg_write(0, RegCtrl, 32'h3);
+    do begin
+      repeat (50) @(posedge clk);
+      reg_read(1, RegStatus, status);
+      polls++;
+    end while (status[6:4] != 3'd2 && polls < 100);
+    tb_link_log::check(status[6:4] == 3'd2, $sformatf(
+                       "end 1: STATUS 0x%08x, expected the peer restart cause", status));
+    wait_up(5000);
+
+    // Traffic taken after the restart must all arrive
+    queue_random(0, 10);
+    queue_random(1, 10);
+    wait_delivered(1_500_000);
+    reg_read(0, RegStatus, status);
+    tb_link_log::check(status[6:4] == 3'd1 && status[1:0] == 2'd2, $sformatf(
+                       "end 0: STATUS 0x%08x, expected Up with the disabled cause", status));
+    for (int e = 0; e < 2; e++) begin
+      logic [31:0] cause;
+      reg_read(e, RegIntCause, cause);
+      tb_link_log::check(cause[CauseDown] && cause[CauseUp] && cause[CauseInit], $sformatf(
+                         "end %0d: INT_CAUSE 0x%02x without INIT, UP and DOWN", e, cause));
+      tb_link_log::info($sformatf(
+                        "end %0d: %0d packets cut short, %0d of %0d delivered",
+                        e,
+                        cut_packets[e],
+                        delivered[e],
+                        taken[1-e].size()
+                        ));
+    end
+  endtask
+
+  task automatic wait_up(int unsigned limit);
+    logic [31:0] status[2];
+    int unsigned waited = 0;
+    do begin
+      repeat (50) @(posedge clk);
+      waited += 50;
+      reg_read(0, RegStatus, status[0]);
+      reg_read(1, RegStatus, status[1]);
+    end while ((status[0][1:0] != 2'd2 || status[1][1:0] != 2'd2) && waited < limit);
+    tb_link_log::check(
+        status[0][1:0] == 2'd2 && status[1][1:0] == 2'd2, $sformatf(
+        "link not up again after %0d cycles (STATUS 0x%08x and 0x%08x)", limit, status[0], status[1]
+        ));
+  endtask
+
   task automatic test_registers();
     logic [31:0] value;
     expect_reg(0, RegId, 32'h4D4F_4C4B, "ID");
@@ -1014,6 +1094,7 @@ module tb_link_pair;
       "pair_faults": test_faults();
       "pair_sizes": test_sizes();
       "pair_stalls": test_stalls();
+      "pair_restart": test_restart();
       "perf_throughput": test_throughput();
       "perf_latency": test_latency();
       "perf_errors": test_errors();
