@@ -5,6 +5,8 @@ LINK_RTL_DIR ?= rtl/link
 LINK_TB_DIR := dv/link/tb
 LINK_BUILD := $(BUILD)/link
 LINK_PAIR_LIST := dv/link/tests/testlist_pair
+LINK_KNOWN_ISSUES := dv/link/tests/known_issues
+LINK_RUNNER = $(subst --known $(KNOWN_ISSUES),--known $(LINK_KNOWN_ISSUES),$(RUNNER))
 
 link_rtl_units = $(sort $(wildcard $(LINK_RTL_DIR)/mo_link_*.sv))
 link_rtl_sources = rtl/common/mo_ram_pkg.sv $(LINK_RTL_DIR)/mo_link_pkg.sv \
@@ -29,7 +31,7 @@ link-build:
 
 # The second simulator's suites, when the tools include gives them, run in the same call.
 link-test: link-build $(BUILD)/.dir sim-prepare
-	@$(RUNNER) $(LINK_FIRST) $(LINK_SUITES) $(LINK_SIM_SUITES)
+	@$(LINK_RUNNER) $(LINK_FIRST) $(LINK_SUITES) $(LINK_SIM_SUITES)
 
 # One test of the pair bench: make link-run TEST=name SEED=n PLUSARGS='+A=1'
 link-run: link-build-pair
