@@ -44,7 +44,7 @@ LINK_SIM_SUITES = --suite poppy-link-pair $(LINK_PAIR_LIST) 0 \
 .PHONY: link-test-sim link-run-sim
 
 link-test-sim: $(BUILD)/.dir sim-prepare
-	@$(RUNNER) $(LINK_SIM_SUITES)
+	@$(LINK_RUNNER) $(LINK_SIM_SUITES)
 
 # One link pair test in Poppy: make link-run-sim TEST=name SEED=n PLUSARGS='+A=1'
 link-run-sim: sim-prepare
