@@ -1159,46 +1159,57 @@ module tb_link_pair;
     wire up_ready = up_tx_ready[e];
     wire interrupt = irq[e];
 
-    a_up_rx_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> rx_valid)
-    else
-      tb_link_log::error($sformatf(
-                         "end %0d: upper receive valid dropped before the beat was taken", e));
+    // Held beats are compared with the values of the previous edge by hand,
+    // because the simulator gave wrong past values for the port copies above.
+    bit rx_stalled;
+    bit tx_stalled;
+    logic [63:0] rx_data_before;
+    logic [7:0] rx_keep_before;
+    logic rx_last_before;
+    logic [63:0] tx_data_before;
+    logic tx_ctrl_before;
 
-    a_up_rx_beat_held :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_ready |=> $stable(
-        rx_data
-    ) && $stable(
-        rx_keep
-    ) && $stable(
-        rx_last
-    ))
-    else
-      tb_link_log::error($sformatf(
-                         "end %0d: upper receive beat changed before it was taken (data 0x%016x to 0x%016x, keep 0x%02x to 0x%02x, last %0d to %0d)",
-                         e,
-                         $past(
-                             rx_data
-                         ),
-                         rx_data,
-                         $past(
-                             rx_keep
-                         ),
-                         rx_keep,
-                         $past(
-                             rx_last
-                         ),
-                         rx_last
-                         ));
-
-    a_phy_tx_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     tx_valid && !tx_ready |=> tx_valid && $stable(
-        tx_data
-    ) && $stable(
-        tx_ctrl
-    ))
-    else tb_link_log::error($sformatf("end %0d: PHY transmit word changed before it was taken", e));
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rx_stalled = 1'b0;
+        tx_stalled = 1'b0;
+      end else begin
+        if (rx_stalled) begin
+          a_up_rx_valid_held :
+          assert (up_rx_valid[e])
+          else
+            tb_link_log::error(
+                $sformatf("end %0d: upper receive valid dropped before the beat was taken", e));
+          a_up_rx_beat_held :
+          assert (up_rx_data[e] == rx_data_before && up_rx_keep[e] == rx_keep_before && up_rx_last[e] == rx_last_before)
+          else
+            tb_link_log::error($sformatf(
+                               "end %0d: upper receive beat changed before it was taken (data 0x%016x to 0x%016x, keep 0x%02x to 0x%02x, last %0d to %0d)",
+                               e,
+                               rx_data_before,
+                               up_rx_data[e],
+                               rx_keep_before,
+                               up_rx_keep[e],
+                               rx_last_before,
+                               up_rx_last[e]
+                               ));
+        end
+        if (tx_stalled) begin
+          a_phy_tx_held :
+          assert (phy_tx_valid[e] && phy_tx_data[e] == tx_data_before && phy_tx_ctrl[e] == tx_ctrl_before)
+          else
+            tb_link_log::error($sformatf("end %0d: PHY transmit word changed before it was taken", e
+                               ));
+        end
+        rx_stalled = up_rx_valid[e] && !up_rx_ready[e];
+        tx_stalled = phy_tx_valid[e] && !phy_tx_ready[e];
+        rx_data_before = up_rx_data[e];
+        rx_keep_before = up_rx_keep[e];
+        rx_last_before = up_rx_last[e];
+        tx_data_before = phy_tx_data[e];
+        tx_ctrl_before = phy_tx_ctrl[e];
+      end
+    end
 
     a_up_rx_keep :
     assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_last |-> rx_keep == 8'hFF)
