@@ -118,6 +118,7 @@ module tb_link_pair;
   int unsigned seed = 1;
   longint unsigned timeout_cycles = 2_000_000;
   int unsigned max_payload = 256;
+  int unsigned peer_max_payload = 0;  // end 1, when it differs from end 0
   int unsigned afc_frames = 4;
   int unsigned replay_timer = 1024;
   int unsigned nac_timer = 512;
@@ -472,12 +473,13 @@ module tb_link_pair;
 
   // BRING-UP
   task automatic configure(int unsigned e);
-    reg_write(e, RegMaxPayload, max_payload);
+    int unsigned payload = e == 1 && peer_max_payload != 0 ? peer_max_payload : max_payload;
+    reg_write(e, RegMaxPayload, payload);
     reg_write(e, RegAfcFrames, afc_frames);
     reg_write(e, RegNacTimer, nac_timer);
     reg_write(e, RegReplayTimer, replay_timer);
     reg_write(e, RegIntEnable, (1 << CauseDown) | (1 << CauseProtocol));
-    model[e].max_payload = max_payload;
+    model[e].max_payload = payload;
   endtask
 
   task automatic bring_up();
@@ -630,7 +632,16 @@ module tb_link_pair;
       if (value[ModelCrcErrors] == 32'(m.counters[ModelCrcErrors] + x)
           && value[ModelCtrlErrors] == 32'(m.counters[ModelCtrlErrors] + ambiguous - x)
           && value[ModelFrameErrors] == 32'(m.counters[ModelFrameErrors] + ambiguous - x))
+      begin
         split_ok = 1'b1;
+        if (ambiguous > 0)
+          tb_link_log::info($sformatf(
+                            "end %0d: %0d of %0d frames with a symbol error on the start word counted as CRC errors",
+                            e,
+                            x,
+                            ambiguous
+                            ));
+      end
     end
     tb_link_log::check(split_ok, $sformatf(
                        "end %0d: CRC_ERRORS %0d, FRAME_ERRORS %0d, CTRL_ERRORS %0d, expected %0d, %0d, %0d (%0d open)",
@@ -1050,6 +1061,7 @@ module tb_link_pair;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($value$plusargs("MAX_PAYLOAD=%d", max_payload));
+    void'($value$plusargs("PEER_MAX_PAYLOAD=%d", peer_max_payload));
     void'($value$plusargs("AFC_FRAMES=%d", afc_frames));
     rng = new(seed, 7);
     measure_latency = 1'b0;
