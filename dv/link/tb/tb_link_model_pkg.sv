@@ -10,7 +10,6 @@ package tb_link_model_pkg;
     static function void error(string text);
       errors++;
       $display("[%0t] ERROR %s", $time, text);
-      $error("%s", text);
     endfunction
 
     static function void check(bit ok, string text);
@@ -501,7 +500,7 @@ package tb_link_model_pkg;
       tb_link_log::check(
           held_within(expected_history, 64'(number), cycle > lag ? cycle - lag : 0), $sformatf(
           "%s: NAC names %0d while the expected number is %0d", name, number, expected));
-      tb_link_log::check(nac_outstanding || cycle - nac_cleared_cycle <= 3 * lag, $sformatf(
+      tb_link_log::check(nac_outstanding || cycle - nac_cleared_cycle <= lag, $sformatf(
                          "%s: NAC sent with no frame in error", name));
     endfunction
 

@@ -1017,6 +1017,16 @@ module tb_link_pair;
     expect_reg(0, RegAfcFrames, 1, "AFC_FRAMES written 0");
     reg_write(0, RegAfcFrames, 20);
     expect_reg(0, RegAfcFrames, 16, "AFC_FRAMES written 20");
+    reg_write(0, RegAfcTimer, 0);
+    expect_reg(0, RegAfcTimer, 1, "AFC_TIMER written 0");
+    reg_write(0, RegInitTimer, 0);
+    expect_reg(0, RegInitTimer, 1, "INIT_TIMER written 0");
+    reg_write(0, RegReplayLimit, 0);
+    expect_reg(0, RegReplayLimit, 1, "REPLAY_LIMIT written 0");
+    reg_write(0, RegReplayLimit, 32'h0000_0017);
+    expect_reg(0, RegReplayLimit, 7, "REPLAY_LIMIT written 0x17");
+    reg_write(0, RegReplayLimit, 4);
+    reg_write(0, RegInitTimer, 1024);
 
     // Byte strobes
     reg_write(0, RegAfcTimer, 32'h0000_1234);
@@ -1143,6 +1153,7 @@ module tb_link_pair;
     end else begin
       $display("%0d checks, %0d errors", tb_link_log::checks, tb_link_log::errors);
       $display("TEST FAILED %s", test_name);
+      $error("%0d errors", tb_link_log::errors);
     end
     $finish;
   endtask
