@@ -153,6 +153,7 @@ package tb_link_model_pkg;
     longint unsigned nac_cycle;
     int unsigned replay_latency_max;
     int unsigned replay_latency_count;
+    int unsigned nacs_in_long_frames;  // NACs that arrived while a 256-byte frame was being sent
 
     function new(string name);
       this.name = name;
@@ -423,6 +424,8 @@ package tb_link_model_pkg;
       if (!nac_wait) begin
         nac_wait  = 1'b1;
         nac_cycle = cycle;
+        if (tx_in_frame && tx_frame.size() > 0 && tx_frame[0].data[47:40] == 8'd255)
+          nacs_in_long_frames++;
       end
     endfunction
 

@@ -222,6 +222,7 @@ module tb_link_pair;
   longint unsigned cut_packets[2];
   bit relaxed[2];  // a link down was seen, so packets in flight may be lost
   int unsigned stall_left[2];
+  int unsigned long_stalls[2];
   bit rx_in_packet[2];
   longint unsigned first_end_cycle[2][$];  // end word of each first frame, at the PHY receive port
 
@@ -300,8 +301,10 @@ module tb_link_pair;
         end
 
         if (stall_left[e] > 0) stall_left[e]--;
-        else if (rng.one_in(sink_long_stall_one_in[e]))
-          stall_left[e] = rng.range(1, sink_long_stall_cycles[e]);
+        else if (rng.one_in(sink_long_stall_one_in[e])) begin
+          stall_left[e] = rng.range(sink_long_stall_cycles[e] / 4, sink_long_stall_cycles[e]);
+          long_stalls[e]++;
+        end
         next_ready = stall_left[e] == 0 && !rng.chance(sink_stall_percent[e]);
       end
     end
@@ -720,6 +723,9 @@ module tb_link_pair;
     for (int e = 0; e < 2; e++) set_faults(e, rate, rate, rate / 2, rate / 2, 0);
     run_traffic(packets, 1_500_000);
     for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 0);
+    tb_link_log::check(
+        model[0].counters[ModelFramesReplayed] + model[1].counters[ModelFramesReplayed] > 0,
+        "no frame was replayed, so the faults did not reach the replay path");
     check_at_rest();
   endtask
 
@@ -745,6 +751,10 @@ module tb_link_pair;
       sink_long_stall_cycles[e] = 6000;
     end
     run_traffic(30, 2_000_000);
+    tb_link_log::check(long_stalls[0] + long_stalls[1] > 0,
+                       "no long stall of the upper receive side happened");
+    tb_link_log::info($sformatf("%0d and %0d long upper-side stalls", long_stalls[0], long_stalls[1]
+                      ));
     check_at_rest();
   endtask
 
@@ -887,6 +897,7 @@ module tb_link_pair;
   // sending 256-byte frames, so the NAC meets a frame in progress.
   task automatic test_replay_start();
     int unsigned injections = 16;
+    logic [31:0] replays;
     steady_streams();
     bring_up();
     queue_fixed(0, 40, 8192);
@@ -897,6 +908,20 @@ module tb_link_pair;
       repeat (1500) @(posedge clk);
     end
     wait_delivered(1_000_000);
+    reg_read(0, RegCounters + 12'(4 * ModelReplays), replays);
+    tb_link_log::check(model[1].counters[ModelNacsSent] == injections && replays == injections,
+                       $sformatf(
+                       "%0d NACs sent and %0d replays for %0d corrupted words",
+                       model[1].counters[ModelNacsSent],
+                       replays,
+                       injections
+                       ));
+    tb_link_log::check(model[0].nacs_in_long_frames > 0,
+                       "no NAC arrived while a 256-byte frame was being sent");
+    tb_link_log::info($sformatf(
+                      "%0d of the NACs arrived while a 256-byte frame was being sent",
+                      model[0].nacs_in_long_frames
+                      ));
     tb_link_log::info($sformatf(
                       "end 0: replay start %0d cycles after the NAC at most, over %0d replays (target 48)",
                       model[0].replay_latency_max,
@@ -1088,6 +1113,7 @@ module tb_link_pair;
       source_beat[e] = 0;
       sink_long_stall_one_in[e] = 0;
       sink_long_stall_cycles[e] = 0;
+      long_stalls[e] = 0;
       model[e] = new($sformatf("end %0d", e));
       model[e].buf_words = BufWords;
       write_lock[e] = new(1);
