@@ -42,6 +42,8 @@ module tb_link_pair;
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic end_rst_n[2] = '{1'b1, 1'b1};  // reset of one end alone
+  logic end_reset_n[2];
   longint unsigned cycle;
 
   always #1 clk = !clk;
@@ -70,9 +72,11 @@ module tb_link_pair;
   logic             phy_rx_valid[2];
 
   for (genvar e = 0; e < 2; e++) begin : g_end
+    assign end_reset_n[e] = rst_n && end_rst_n[e];
+
     mo_link u_link (
         .clk_i         (clk),
-        .rst_ni        (rst_n),
+        .rst_ni        (end_reset_n[e]),
         .axil_req_i    (axil_req[e]),
         .axil_rsp_o    (axil_rsp[e]),
         .irq_o         (irq[e]),
@@ -151,8 +155,8 @@ module tb_link_pair;
     logic next_last;
     logic next_valid;
 
-    always @(negedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always @(negedge clk or negedge end_reset_n[e]) begin
+      if (!end_reset_n[e]) begin
         up_tx_valid[e] <= 1'b0;
         up_tx_data[e]  <= '0;
         up_tx_keep[e]  <= '0;
@@ -165,13 +169,20 @@ module tb_link_pair;
       end
     end
 
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    // A reset of the end also resets its upper side, and a packet partly
+    // taken is kept as sent, because its frames may already be on the way.
+    always @(posedge clk or negedge end_reset_n[e]) begin
+      if (!end_reset_n[e]) begin
         next_valid = 1'b0;
         next_data = '0;
         next_keep = '0;
         next_last = 1'b0;
         source_busy[e] = 1'b0;
+        if (taking[e].size() > 0) begin
+          taken[e].push_back(taking[e]);
+          last_beat_cycle[e].push_back('1);
+          taking[e] = {};
+        end
       end else if (env_ready) begin
         if (up_tx_valid[e] && up_tx_ready[e]) begin
           automatic int unsigned bytes = up_tx_last[e] ? keep_bytes(up_tx_keep[e]) : 8;
@@ -269,16 +280,18 @@ module tb_link_pair;
   for (genvar e = 0; e < 2; e++) begin : g_sink
     logic next_ready;
 
-    always @(negedge clk or negedge rst_n) begin
-      if (!rst_n) up_rx_ready[e] <= 1'b0;
+    always @(negedge clk or negedge end_reset_n[e]) begin
+      if (!end_reset_n[e]) up_rx_ready[e] <= 1'b0;
       else up_rx_ready[e] <= next_ready;
     end
 
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always @(posedge clk or negedge end_reset_n[e]) begin
+      if (!end_reset_n[e]) begin
         next_ready = 1'b0;
         stall_left[e] = 0;
         rx_in_packet[e] = 1'b0;
+        delivering[e] = {};
+        first_end_cycle[e] = {};
       end else if (env_ready) begin
         if (up_rx_valid[e] && !rx_in_packet[e]) begin
           if (first_end_cycle[e].size() > 0) begin
@@ -991,6 +1004,105 @@ module tb_link_pair;
     end
   endtask
 
+  // Reset is released at a falling edge with a read and a write already
+  // presented, so that both meet the first rising edge out of reset.
+  task automatic first_cycle_access(int unsigned e);
+    bit ar_done = 1'b0;
+    bit r_done = 1'b0;
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    bit b_done = 1'b0;
+    int unsigned waited = 0;
+    logic [31:0] value = '0;
+    write_lock[e].get(1);
+    read_lock[e].get(1);
+    @(negedge clk);
+    end_rst_n[e] = 1'b1;
+    axil_req[e].ar.addr = RegId;
+    axil_req[e].ar_valid = 1'b1;
+    axil_req[e].r_ready = 1'b1;
+    axil_req[e].aw.addr = RegIntEnable;
+    axil_req[e].w.data = 32'h0000_00FF;
+    axil_req[e].w.strb = 4'hF;
+    axil_req[e].aw_valid = 1'b1;
+    axil_req[e].w_valid = 1'b1;
+    axil_req[e].b_ready = 1'b1;
+    while (!(r_done && b_done) && waited < 1000) begin
+      @(posedge clk);
+      if (axil_req[e].ar_valid && axil_rsp[e].ar_ready) ar_done = 1'b1;
+      if (axil_req[e].aw_valid && axil_rsp[e].aw_ready) aw_done = 1'b1;
+      if (axil_req[e].w_valid && axil_rsp[e].w_ready) w_done = 1'b1;
+      if (axil_rsp[e].r_valid) begin
+        r_done = 1'b1;
+        value  = axil_rsp[e].r_data;
+      end
+      if (axil_rsp[e].b_valid) b_done = 1'b1;
+      @(negedge clk);
+      axil_req[e].ar_valid = !ar_done;
+      axil_req[e].r_ready  = !r_done;
+      axil_req[e].aw_valid = !aw_done;
+      axil_req[e].w_valid  = !w_done;
+      axil_req[e].b_ready  = !b_done;
+      waited++;
+    end
+    axil_req[e] = '0;
+    write_lock[e].put(1);
+    read_lock[e].put(1);
+    tb_link_log::check(r_done && b_done, $sformatf(
+                       "end %0d: accesses of the first cycle after reset not answered", e));
+    tb_link_log::check(value == 32'h4D4F_4C4B, $sformatf(
+                       "end %0d: ID read in the first cycle after reset gave 0x%08x", e, value));
+    expect_reg(e, RegIntEnable, 32'h0000_00FF, "INT_ENABLE written in the first cycle after reset");
+  endtask
+
+  // End 0 alone is reset in mid-traffic, and end 1 sees its peer restart.
+  task automatic test_reset_one();
+    logic [31:0] status;
+    int unsigned polls = 0;
+    link_must_stay_up = 1'b0;
+    bring_up();
+    reg_write(0, RegCtrl, 32'h3);
+    reg_write(1, RegCtrl, 32'h3);
+    queue_random(0, 30);
+    queue_random(1, 30);
+    repeat (rng.range(6000, 12000)) @(posedge clk);
+
+    for (int e = 0; e < 2; e++) begin
+      model[e].enabled = 1'b0;
+      relaxed[e] = 1'b1;
+    end
+    @(negedge clk);
+    end_rst_n[0] = 1'b0;
+    repeat (rng.range(1, 20)) @(negedge clk);
+    first_cycle_access(0);
+    expect_reg(0, RegStatus, 32'h0, "STATUS after reset");
+    expect_reg(0, RegCtrl, 32'h0, "CTRL after reset");
+    configure(0);
+    reg_write(0, RegCtrl, 32'h3);
+    do begin
+      repeat (50) @(posedge clk);
+      reg_read(1, RegStatus, status);
+      polls++;
+    end while (status[6:4] != 3'd2 && polls < 100);
+    tb_link_log::check(status[6:4] == 3'd2, $sformatf(
+                       "end 1: STATUS 0x%08x, expected the peer restart cause", status));
+    wait_up(5000);
+
+    // Traffic taken after the reset must all arrive
+    queue_random(0, 10);
+    queue_random(1, 10);
+    wait_delivered(1_500_000);
+    for (int e = 0; e < 2; e++) begin
+      tb_link_log::info($sformatf(
+                        "end %0d: %0d packets cut short, %0d of %0d delivered",
+                        e,
+                        cut_packets[e],
+                        delivered[e],
+                        taken[1-e].size()
+                        ));
+    end
+  endtask
+
   task automatic wait_up(int unsigned limit);
     logic [31:0] status[2];
     int unsigned waited = 0;
@@ -1143,6 +1255,7 @@ module tb_link_pair;
       "pair_sizes": test_sizes();
       "pair_stalls": test_stalls();
       "pair_restart": test_restart();
+      "pair_reset_one": test_reset_one();
       "perf_throughput": test_throughput();
       "perf_latency": test_latency();
       "perf_errors": test_errors();
@@ -1218,8 +1331,8 @@ module tb_link_pair;
     logic [63:0] tx_data_before;
     logic tx_ctrl_before;
 
-    always @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
+    always @(posedge clk or negedge end_reset_n[e]) begin
+      if (!end_reset_n[e]) begin
         rx_stalled = 1'b0;
         tx_stalled = 1'b0;
       end else begin
@@ -1261,24 +1374,26 @@ module tb_link_pair;
     end
 
     a_up_rx_keep :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_last |-> rx_keep == 8'hFF)
+    assert property (@(posedge clk) disable iff (!end_reset_n[e]) rx_valid && !rx_last |-> rx_keep == 8'hFF)
     else
       tb_link_log::error($sformatf("end %0d: upper receive keep not full before the last beat", e));
 
     a_up_rx_last_keep :
-    assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_last |-> rx_keep != 8'h00 || rx_data == '0)
+    assert property (@(posedge clk) disable iff (!end_reset_n[e]) rx_valid && rx_last |-> rx_keep != 8'h00 || rx_data == '0)
     else
       tb_link_log::error($sformatf("end %0d: last upper receive beat with an empty keep and data", e
                          ));
 
     a_known :
-    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    assert property (@(posedge clk) disable iff (!end_reset_n[e]) !$isunknown(
         {up_ready, rx_valid, tx_valid, interrupt}
     ))
     else tb_link_log::error($sformatf("end %0d: control output unknown", e));
 
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !up_ready && !rx_valid && !tx_valid && !interrupt)
+    assert property (@(posedge clk) !end_reset_n[e] |-> !up_ready && !rx_valid && !tx_valid && !interrupt
+                     && !axil_rsp[e].aw_ready && !axil_rsp[e].w_ready && !axil_rsp[e].b_valid
+                     && !axil_rsp[e].ar_ready && !axil_rsp[e].r_valid)
     else tb_link_log::error($sformatf("end %0d: a port is active in reset", e));
   end
 
