@@ -1,0 +1,921 @@
+// HELPERS
+function automatic int plusarg_int(string name, int fallback);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+task automatic wait_for(ref int counter, input int target, input int limit, input string what);
+  int waited = 0;
+  while (counter < target && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(counter >= target, $sformatf("%s: %0d of %0d after %0d cycles", what, counter, target, limit
+        ));
+endtask
+
+task automatic cause_expect(bit [7:0] bits, string what);
+  bit [31:0] value;
+  reg_read(RegIntCause, value);
+  check((value[7:0] & bits) == bits, $sformatf(
+        "%s: INT_CAUSE 0x%02x lacks 0x%02x", what, value[7:0], bits));
+endtask
+
+task automatic start_link(int replay_timer = 1024, int nac_timer = 512, int afc_refresh = 2048,
+                          int max_payload = 256, int replay_limit = 4, bit auto_restart = 1'b0);
+  dut_reset();
+  set_timers(.replay_timer(replay_timer), .nac_timer(nac_timer), .afc_refresh(afc_refresh),
+             .max_payload(max_payload), .replay_limit(replay_limit));
+  bring_up(auto_restart);
+endtask
+
+task automatic traffic(int to_peer, int to_dut, int min_bytes, int max_bytes);
+  for (int i = 0; i < to_peer; i++) dut_send(rand_range(min_bytes, max_bytes));
+  for (int i = 0; i < to_dut; i++) peer_queue_packet(rand_range(min_bytes, max_bytes));
+endtask
+
+// Counters of a clean run, both ways
+task automatic clean_counters();
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntSeqErrors, 0, "SEQ_ERRORS");
+  counter_expect(CntCtrlErrors, 0, "CTRL_ERRORS");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  counter_expect(CntRxDiscards, 0, "RX_DISCARDS");
+  counter_expect(CntTxDiscards, 0, "TX_DISCARDS");
+endtask
+
+task automatic finish_checks();
+  drain();
+  wait_cycles(300);
+  reg_expect(RegStatus, 32'h0000_0002, 32'h00FF_FF03, "STATUS when drained");
+  check_tx_counters();
+  counter_expect(CntFramesReceived, peer_frames_sent_total(), "FRAMES_RECEIVED");
+endtask
+
+function automatic int peer_frames_sent_total();
+  return peer_frames_sent;
+endfunction
+
+function automatic string seq_text();
+  string text = "";
+  foreach (seq_log[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", seq_log[i])};
+  return text;
+endfunction
+
+// BRING-UP
+task automatic test_bringup_basic();
+  bit [31:0] value;
+  peer_auto = 1'b0;
+  dut_reset();
+  reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID");
+  reg_expect(RegVersion, 32'h0001_0000, '1, "VERSION");
+  state_expect(LinkDown, 0, "after reset");
+  reg_write(RegIntEnable, 32'hFF);
+  enable();
+
+  // INIT with the flag clear goes out at once
+  wait_for(seen_inits, 1, 40, "first INIT");
+  check(seen_inits_heard == 0, "first INIT has the heard flag set");
+  state_expect(LinkInit, -1, "after enable");
+  check(irq, "no interrupt for INIT");
+
+  // An AFC before the peer is heard takes nothing up
+  push_word(make_afc(8'hFF, 600), 1'b1);
+  wait_cycles(100);
+  state_expect(LinkInit, -1, "after an early AFC");
+  check(seen_afcs == 0, "block sent AFC before hearing the peer");
+
+  // Hearing the peer sends INIT with the flag at once
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  state_expect(LinkInit, -1, "after hearing the peer");
+  reg_expect(RegPeer, BufWords, 32'hFFFF, "PEER");
+
+  // The flagged INIT takes the link up with an AFC
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  check(dut_last_ack == 8'hFF && dut_last_limit == BufWords, $sformatf(
+        "AFC on going up carries %0d and %0d", dut_last_ack, dut_last_limit));
+  state_expect(LinkUp, -1, "after the flagged INIT");
+  cause_expect(8'h03, "bring-up");
+
+  // No data frame before an AFC of the session
+  dut_send(64);
+  wait_cycles(400);
+  check(seen_new_frames == 0, "block sent a frame before receiving an AFC of the session");
+  reg_expect(RegStatus, 32'h0001_0002, 32'h00FF_FF03, "STATUS with one frame waiting");
+
+  push_word(make_afc(8'hFF, 600), 1'b1);
+  wait_for(seen_new_frames, 1, link_latency + 60, "first frame after the AFC");
+  wait_cycles(20);
+  reg_expect(RegCredit, 32'h0200_0000 | (600 - 8), '1, "CREDIT");
+  reg_expect(RegSeq, 32'h0000_0001, 32'h00FF_FFFF, "SEQ with frame 0 unacknowledged");
+  reg_expect(RegStatus, 32'h0001_0102, 32'h00FF_FF03, "STATUS with frame 0 unacknowledged");
+
+  push_word(make_afc(0, 600), 1'b1);
+  wait_cycles(link_latency + 20);
+  reg_expect(RegSeq, 32'h0000_0101, 32'h00FF_FFFF, "SEQ with frame 0 acknowledged");
+  reg_expect(RegStatus, 32'h0000_0002, 32'h00FF_FF03, "STATUS with nothing unacknowledged");
+  check(dut_tx_expect.size() == 0, "packet not carried");
+  check_tx_counters();
+  counter_expect(CntAfcsReceived, 3, "AFCS_RECEIVED");
+  counter_expect(CntAfcsSent, 1, "AFCS_SENT");
+  counter_expect(CntFramesSent, 1, "FRAMES_SENT");
+  clean_counters();
+endtask
+
+// An INIT that reaches the block before its first INIT has left does not count.
+task automatic test_bringup_stale_init();
+  peer_auto = 1'b0;
+  dut_reset();
+  phy_tx_hold = 1'b1;
+  enable();
+  wait_cycles(4);
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_cycles(link_latency + 40);
+  state_expect(LinkInit, -1, "stale INIT");
+  check(seen_inits == 0, "INIT left with ready low");
+  phy_tx_hold = 1'b0;
+  wait_for(seen_inits, 1, 20, "first INIT");
+  wait_cycles(200);
+  check(seen_inits_heard == 0, "stale INIT made the peer heard");
+
+  // An AFC cannot bring an end up that has not heard the peer
+  push_word(make_afc(8'hFF, BufWords), 1'b1);
+  wait_cycles(link_latency + 40);
+  state_expect(LinkInit, -1, "AFC before the peer is heard");
+  check(seen_afcs == 0, "AFC sent in Init");
+
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  state_expect(LinkUp, -1, "after the handshake");
+endtask
+
+// INITs lost both ways, recovered by INIT_TIMER on both ends
+task automatic test_bringup_init_lost();
+  dut_reset();
+  set_timers(.init_timer(300));
+  peer_init_period = 450;
+  lose_next(KindInit);  // first INIT of the block
+  fault_next(KindInit, FaultDrop);  // first INIT of the peer
+  peer_start();
+  enable();
+  wait_for(seen_inits, 2, 400, "INIT resent");
+  wait_state(LinkUp, 4000, "bring-up with INITs lost");
+  wait_cycles(200);
+  check(peer_state == PeerUp, "peer not up");
+
+  // A flagged INIT of the peer lost as well
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 2000, "disable");
+  state_expect(LinkDown, 1, "disable");
+  peer_auto = 1'b1;
+  peer_start();
+  fault_next(KindInit, FaultDrop, 1);
+  enable();
+  wait_state(LinkUp, 6000, "bring-up with a flagged INIT lost");
+  traffic(8, 8, 1, 600);
+  finish_checks();
+endtask
+
+// The ends leave reset far apart, each way round.
+task automatic test_bringup_staggered();
+  // Peer first: its INITs are lost while the block is in reset
+  @(negedge clk);
+  dut_reset_n = 1'b0;
+  peer_init_period = 700;
+  peer_start();
+  wait_cycles(3000);
+  dut_reset();
+  set_timers(.init_timer(500));
+  enable();
+  wait_state(LinkUp, 3000, "peer first");
+  traffic(4, 4, 1, 300);
+  drain();
+
+  // Block first: it sends INIT every INIT_TIMER until the peer starts
+  peer_auto = 1'b0;
+  dut_reset();
+  set_timers(.init_timer(500));
+  enable();
+  wait_cycles(2400);
+  check(seen_inits >= 4 && seen_inits <= 6, $sformatf(
+        "%0d INITs in 2400 cycles with INIT_TIMER 500", seen_inits));
+  check(seen_inits_heard == 0, "heard flag without a peer");
+
+  // The block goes up on the flagged INIT and sends AFC at once, so the peer
+  // does not wait for a refresh.
+  peer_auto = 1'b1;
+  peer_start();
+  wait_for(seen_afcs, 1, 400, "AFC on going up");
+  wait_state(LinkUp, 400, "block first");
+  traffic(4, 4, 1, 300);
+  drain();
+
+  // Peer loses the AFC of going up and is answered on its next flagged INIT.
+  peer_auto = 1'b1;
+  dut_reset();
+  set_timers(.init_timer(500));
+  peer_init_period = 300;
+  lose_next(KindAfc);
+  lose_next(KindInit, 1);
+  peer_start();
+  enable();
+  wait_state(LinkUp, 3000, "AFC of going up lost");
+  wait_for(seen_afcs, 2, 1000, "AFC answering the flagged INIT");
+  check(peer_state == PeerUp, "peer not up after its flagged INIT");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// LOST ACKNOWLEDGMENTS
+// AFC lost with a frame unacknowledged, recovered by the replay timer
+task automatic test_afc_lost_replay();
+  longint unsigned sent_at;
+  peer_afc_refresh = 1_000_000;
+  start_link(.replay_timer(600));
+  fault_next(KindAfc, FaultDrop);
+  dut_send(100);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_for(seen_replays, 1, 800, "replay on the replay timer");
+  check(cycle - sent_at >= 600 - 4 && cycle - sent_at <= 600 + 80, $sformatf(
+        "replay %0d cycles after the frame, REPLAY_TIMER 600", cycle - sent_at));
+  wait_cycles(200);
+  check(peer_duplicates == 1, $sformatf("peer saw %0d duplicates", peer_duplicates));
+  reg_expect(RegStatus, 32'h0000_0002, 32'h0000_FF03, "STATUS after the replay");
+  counter_expect(CntReplays, 1, "REPLAYS");
+  counter_expect(CntFramesReplayed, 1, "FRAMES_REPLAYED");
+  finish_checks();
+  clean_counters();
+endtask
+
+// Credit-raising AFC lost with nothing unacknowledged, recovered by the refresh
+task automatic test_afc_lost_credit();
+  int sent;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 24;  // three small frames
+  peer_afc_refresh = 1500;
+  start_link();
+  for (int i = 0; i < 10; i++) dut_send(64);
+  wait_cycles(1000);
+  check(seen_new_frames == 3, $sformatf("%0d frames sent with credit for 3", seen_new_frames));
+  reg_expect(RegCredit, 32'h0, 32'h0000_FFFF, "CREDIT with no credit left");
+  sent = seen_new_frames;
+
+  // The AFC that raises the credit is lost; the refresh carries it.
+  peer_limit_value = 80;
+  fault_next(KindAfc, FaultDrop);
+  peer_send_afc();
+  wait_cycles(600);
+  check(seen_new_frames == sent, "frames sent on a lost AFC");
+  wait_for(seen_new_frames, 10, 2000, "frames after the refresh");
+  peer_limit_hold = 1'b0;
+  finish_checks();
+endtask
+
+// The block's own AFC lost while the peer waits for credit, recovered by AFC_REFRESH
+task automatic test_afc_lost_refresh();
+  int afcs;
+  longint unsigned last_afc;
+  start_link(.afc_refresh(700));
+  peer_afc_refresh = 1_000_000;
+  up_rx_hold = 1'b1;
+  for (int i = 0; i < 24; i++) peer_queue_packet(256);
+  wait_cycles(3000);
+  check(peer_frames_sent == 16, $sformatf(
+        "peer sent %0d frames into a 512-word buffer", peer_frames_sent));
+  check(peer_sent_count == 0, "frames in the buffer not acknowledged");
+
+  // Every AFC that raises the limit while the buffer drains is lost.
+  lose_afcs  = 1'b1;
+  up_rx_hold = 1'b0;
+  wait_cycles(800);
+  check(peer_frames_sent == 16, "peer sent with no AFC taken");
+  lose_afcs = 1'b0;
+  afcs = seen_afcs;
+  last_afc = dut_last_afc_cycle;
+  wait_for(seen_afcs, afcs + 1, 800, "AFC refresh");
+  check(cycle - last_afc >= 700 - 2 && cycle - last_afc <= 700 + 10, $sformatf(
+        "AFC refresh %0d cycles after the last AFC, AFC_REFRESH 700", cycle - last_afc));
+  drain();
+  wait_cycles(100);
+  check(dut_last_limit == ((BufWords + 32 * 24) & 16'hFFFF), $sformatf(
+        "final credit limit %0d", dut_last_limit));
+  reg_expect(RegCredit, (BufWords + 32 * 24) << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  finish_checks();
+  clean_counters();
+endtask
+
+// Duplicates after a lost AFC are answered with AFC.
+task automatic test_afc_lost_duplicates();
+  int afcs;
+  start_link(.afc_refresh(60000));
+  peer_replay_period = 800;
+  lose_next(KindAfc);
+  peer_queue_packet(200);
+  afcs = seen_afcs;
+  wait_cycles(1200);
+  check(peer_sent_count == 0, "duplicate not answered");
+  counter_expect(CntDuplicates, 1, "DUPLICATES");
+  counter_expect(CntFramesReceived, 1, "FRAMES_RECEIVED");
+  check(seen_afcs == afcs + 2, $sformatf(
+        "%0d AFCs for one frame and one duplicate", seen_afcs - afcs));
+  check(up_rx_packets == 1, "packet not delivered once");
+  finish_checks();
+endtask
+
+// LOST NAC
+// NAC lost, resent by NAC_TIMER
+task automatic test_nac_lost();
+  int nacs;
+  start_link(.nac_timer(400));
+  peer_replay_enable = 1'b0;
+  fault_next(KindPayload, FaultFlip, 3, 17);
+  lose_next(KindNac);
+  peer_queue_packet(256);
+  wait_for(seen_nacs, 2, 1000, "NAC resent");
+  wait_cycles(200);
+  check(seen_nacs == 2, $sformatf("%0d NACs", seen_nacs));
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+  counter_expect(CntNacsSent, 2, "NACS_SENT");
+  check(up_rx_packets == 1, "packet not delivered after the NAC");
+  finish_checks();
+endtask
+
+// NAC to the block lost, recovered by its replay timer
+task automatic test_nac_lost_replay();
+  longint unsigned sent_at;
+  start_link(.replay_timer(700));
+  peer_nac_period  = 1_000_000;
+  peer_afc_refresh = 1_000_000;
+  lose_next(KindPayload);
+  fault_next(KindNac, FaultDrop);
+  dut_send(256);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_for(seen_replays, 1, 1000, "replay");
+  check(cycle - sent_at >= 700 - 4 && cycle - sent_at <= 700 + 80, $sformatf(
+        "replay %0d cycles after the frame, REPLAY_TIMER 700", cycle - sent_at));
+  counter_expect(CntNacsReceived, 0, "NACS_RECEIVED");
+  finish_checks();
+endtask
+
+// CORRUPTED WORDS
+// Bad control words are dropped with no NAC, no replay and no link down.
+task automatic test_corrupt_ctrl();
+  bit busy = plusarg_int("BUSY", 0);
+  int nacs;
+  start_link();
+  if (busy) begin
+    traffic(30, 30, 1, 2000);
+    wait_cycles(500);
+  end else begin
+    traffic(2, 2, 1, 100);
+    drain();
+  end
+  nacs = seen_nacs;
+  fault_next(KindAfc, FaultFlip, 0, 50);
+  peer_send_afc();
+  wait_cycles(100);
+  fault_next(KindNac, FaultFlip, 0, 49);
+  push_word(make_nac(dut_next_new), 1'b1);
+  wait_cycles(100);
+  fault_next(KindInit, FaultFlip, 0, 39);
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_cycles(100);
+  push_word({8'h55, 56'h0}, 1'b1);
+  wait_cycles(100);
+  fault_next(KindAfc, FaultSymbol);
+  peer_send_afc();
+  wait_cycles(200);
+  state_expect(LinkUp, -1, "after bad control words");
+  counter_expect(CntCtrlErrors, 5, "CTRL_ERRORS");
+  cause_expect(8'h10, "bad control words");
+  drain();
+  wait_cycles(300);
+  check(seen_nacs == nacs, "NAC sent for a bad control word");
+  counter_expect(CntReplays, 0, "REPLAYS");
+  counter_expect(CntNacsSent, 0, "NACS_SENT");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  finish_checks();
+endtask
+
+// A corrupted start, payload or end word gives one CRC error, one NAC and a replay.
+task automatic test_corrupt_frame();
+  bit busy = plusarg_int("BUSY", 0);
+  int kinds[3] = '{KindStart, KindPayload, KindEnd};
+  int bits[3] = '{48, 33, 5};
+  start_link();
+  foreach (kinds[k]) begin
+    int nacs = seen_nacs;
+    if (busy) traffic(10, 10, 100, 3000);
+    fault_next(kinds[k], FaultFlip, busy ? 6 : 0, bits[k]);
+    peer_queue_packet(busy ? 1500 : 64);
+    drain();
+    wait_cycles(200);
+    check(seen_nacs == nacs + 1, $sformatf(
+          "%0d NACs for a corrupted %s word", seen_nacs - nacs, kind_name(kinds[k])));
+    counter_expect(CntCrcErrors, k + 1, "CRC_ERRORS");
+  end
+  state_expect(LinkUp, -1, "after corrupted frames");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntCtrlErrors, 0, "CTRL_ERRORS");
+  finish_checks();
+endtask
+
+// Symbol error flag on a frame word and on a control word
+task automatic test_symbol_error();
+  start_link();
+  fault_next(KindPayload, FaultSymbol, 2);
+  peer_queue_packet(128);
+  drain();
+  wait_cycles(200);
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+  counter_expect(CntNacsSent, 1, "NACS_SENT");
+  fault_next(KindEnd, FaultSymbol);
+  peer_queue_packet(16);
+  drain();
+  wait_cycles(200);
+  counter_expect(CntCrcErrors, 2, "CRC_ERRORS");
+  fault_next(KindNac, FaultSymbol);
+  push_word(make_nac(peer_expected), 1'b1);
+  fault_next(KindInit, FaultSymbol);
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_cycles(100);
+  counter_expect(CntCtrlErrors, 2, "CTRL_ERRORS");
+  state_expect(LinkUp, -1, "after symbol errors");
+  finish_checks();
+endtask
+
+// CREDIT
+// The block receives with its upper side stalled: the peer runs out of credit,
+// the advertised limit never moves back, and every AFC on the way keeps to it.
+task automatic test_credit_stalled();
+  start_link(.afc_refresh(150));
+  up_rx_stall_percent = 90;
+  for (int i = 0; i < 60; i++) peer_queue_packet(rand_range(1, 1200));
+  wait_cycles(4000);
+  up_rx_hold = 1'b1;
+  wait_cycles(3000);
+  check(credit_diff(peer_credit_limit, peer_charged) < 40 || peer_cursor >= peer_table.size(),
+        "peer not starved with the upper side held");
+  up_rx_hold = 1'b0;
+  up_rx_stall_percent = 0;
+  drain();
+  finish_checks();
+  clean_counters();
+endtask
+
+// The block sends under the peer's credit and resumes when it rises.
+task automatic test_credit_starvation();
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = BufWords;
+  start_link();
+  for (int i = 0; i < 40; i++) dut_send(rand_range(1, 700));
+  wait_cycles(3000);
+  check(credit_diff(driven_limit, dut_charged) < 32, "block stopped with credit left");
+  for (int step = 1; step <= 8; step++) begin
+    peer_limit_value = BufWords + 200 * step;
+    peer_send_afc();
+    wait_cycles(800);
+  end
+  peer_limit_value = BufWords + 200 * 8 + 4000;
+  peer_send_afc();
+  finish_checks();
+  clean_counters();
+endtask
+
+// SEQUENCE AND WINDOW
+task automatic test_seq_wrap();
+  bit [31:0] value;
+  start_link();
+  for (int i = 0; i < 300; i++) begin
+    dut_send(rand_range(1, 64));
+    peer_queue_packet(rand_range(1, 64));
+  end
+  finish_checks();
+  reg_read(RegSeq, value);
+  check(
+      value[7:0] == (300 & 8'hFF) && value[15:8] == (300 & 8'hFF) && value[23:16] == (300 & 8'hFF),
+      $sformatf("SEQ 0x%06x after 300 frames each way", value[23:0]));
+  clean_counters();
+endtask
+
+task automatic test_window_full();
+  start_link(.replay_timer(65535));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  peer_send_afc();
+  for (int i = 0; i < 70; i++) dut_send(8);
+  wait_cycles(3000);
+  check(seen_new_frames == 64, $sformatf("%0d frames sent, window is 64", seen_new_frames));
+  reg_expect(RegStatus, 32'h0040_4002, 32'h00FF_FF03, "STATUS with the window full");
+  push_word(make_afc(9, 4000), 1'b1);
+  wait_cycles(300);
+  check(seen_new_frames == 70, $sformatf("%0d frames after 10 were acknowledged", seen_new_frames));
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// PROTOCOL ERRORS
+task automatic test_protocol_error();
+  int kind = plusarg_int("KIND", 0);
+  bit [63:0] word;
+  start_link(.replay_timer(30000));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 2000;
+  peer_send_afc();
+  for (int i = 0; i < 6; i++) dut_send(40);
+  wait_for(seen_new_frames, 6, 500, "frames");
+  push_word(make_afc(2, 2000), 1'b1);  // frames 3 to 5 stay unacknowledged
+  wait_cycles(100);
+  reg_expect(RegSeq, 32'h0000_0306, 32'h0000_FFFF, "SEQ before the error");
+
+  // Accepted edges of the windows first
+  push_word(make_afc(2, 2000), 1'b1);
+  push_word(make_nac(6), 1'b1);
+  wait_cycles(100);
+  state_expect(LinkUp, -1, "window edges");
+  allow_loss = 1'b1;
+  case (kind)
+    0: word = make_afc(6, 2000);  // beyond the newest sent
+    1: word = make_afc(1, 2000);  // before the oldest less one
+    2: word = make_nac(7);  // beyond the next new frame
+    3: word = make_nac(2);  // before the oldest unacknowledged
+    default: word = make_afc(2, 1999);  // limit moves back
+  endcase
+  push_word(word, 1'b1);
+  wait_cycles(100);
+  state_expect(LinkDown, 4, "protocol error");
+  counter_expect(CntProtocolErrors, 1, "PROTOCOL_ERRORS");
+  counter_expect(CntTxDiscards, 3, "TX_DISCARDS");
+  cause_expect(8'h44, "protocol error");
+  peer_afc_enable = 1'b1;
+  peer_limit_hold = 1'b0;
+
+  // Restart and carry traffic again
+  peer_start();
+  reg_write(RegCtrl, 32'h5);
+  wait_state(LinkUp, 5000, "restart");
+  allow_loss = 1'b0;
+  traffic(10, 10, 1, 500);
+  drain();
+  state_expect(LinkUp, 4, "after restart");
+  counter_expect(CntFramesSent, seen_new_frames, "FRAMES_SENT");
+endtask
+
+// REPLAY
+// No acknowledgment at all: REPLAY_LIMIT replays, then the link goes down.
+task automatic test_replay_limit();
+  int limit = plusarg_int("LIMIT", 1);
+  longint unsigned sent_at;
+  start_link(.replay_timer(300), .replay_limit(limit));
+  peer_afc_enable = 1'b0;
+  peer_nac_enable = 1'b0;
+  allow_loss = 1'b1;
+  dut_send(24);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_state(LinkDown, 300 * (limit + 3), "replay limit");
+  check(seen_replays == limit, $sformatf("%0d replays with REPLAY_LIMIT %0d", seen_replays, limit));
+  check(cycle - sent_at >= 300 * (limit + 1) - 4 && cycle - sent_at <= 300 * (limit + 1) + 100,
+        $sformatf("link down %0d cycles after the frame", cycle - sent_at));
+  state_expect(LinkDown, 3, "replay limit");
+  counter_expect(CntReplays, limit, "REPLAYS");
+  counter_expect(CntFramesReplayed, limit, "FRAMES_REPLAYED");
+  counter_expect(CntTxDiscards, 1, "TX_DISCARDS");
+endtask
+
+// One corrupted frame with the smallest allowed timers and a replay limit of 1 (64-cycle channel)
+task automatic test_replay_min_timers();
+  link_latency = 128;
+  peer_nac_period = 256;
+  peer_replay_period = 256;
+  start_link(.replay_timer(256), .nac_timer(256), .replay_limit(1));
+  for (int i = 0; i < 30; i++) dut_send(256);
+  for (int i = 0; i < 30; i++) peer_queue_packet(256);
+  lose_next(KindPayload, 100);
+  fault_next(KindPayload, FaultFlip, 100, 3);
+  finish_checks();
+  state_expect(LinkUp, 0, "one corrupted frame each way");
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+endtask
+
+// A NAC during a replay restarts it from its own number, and one naming the
+// replay's own start is ignored.
+task automatic test_nac_during_replay();
+  int first_replayed;
+  start_link(.replay_timer(60000));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  peer_send_afc();
+  for (int i = 0; i < 10; i++) dut_send(256);
+  wait_for(seen_new_frames, 10, 1000, "frames");
+  wait_cycles(50);
+  seq_log.delete();
+  push_word(make_nac(2), 1'b1);
+  wait_for(seen_replayed_frames, 2, 500, "replay from 2");
+  push_word(make_nac(2), 1'b1);  // the replay's own start, ignored
+  push_word(make_nac(6), 1'b1);
+  wait_cycles(1000);
+  // Frame 4 is on the port when the NACs arrive.
+  check(seq_text() == "2 3 4 6 7 8 9", $sformatf(
+        "replayed frames %s, expected 2 3 4 6 7 8 9", seq_text()));
+  counter_expect(CntReplays, 2, "REPLAYS");
+  counter_expect(CntNacsReceived, 3, "NACS_RECEIVED");
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// A NAC naming the next new frame asks for nothing.
+task automatic test_nac_next_new();
+  start_link();
+  traffic(5, 0, 1, 100);
+  drain();
+  wait_cycles(100);
+  push_word(make_nac(5), 1'b1);
+  wait_cycles(300);
+  check(seen_replays == 0, "NAC of the next new frame started a replay");
+  counter_expect(CntNacsReceived, 1, "NACS_RECEIVED");
+  counter_expect(CntReplays, 0, "REPLAYS");
+  state_expect(LinkUp, 0, "after the NAC");
+  finish_checks();
+endtask
+
+// INIT WHILE UP
+task automatic test_init_while_up();
+  bit heard = plusarg_int("HEARD", 1);
+  int afcs;
+  start_link(.auto_restart(1'b1));
+  traffic(10, 10, 1, 1000);
+  if (heard) drain();
+  wait_cycles(300);
+  afcs = seen_afcs;
+  if (heard) begin
+    push_word(make_init(BufWords, 1'b1), 1'b1);
+    wait_for(seen_afcs, afcs + 1, link_latency + 60, "AFC answering INIT");
+    state_expect(LinkUp, 0, "INIT with the heard flag");
+  end else begin
+    allow_loss = 1'b1;
+    peer_start();  // the peer restarts and sends INIT with the flag clear
+    wait_for(dut_sessions, 2, 400, "block restarting its session");
+    wait_state(LinkUp, 5000, "bring-up after the peer restart");
+    state_expect(LinkUp, 2, "peer restart");
+    cause_expect(8'h07, "peer restart");
+    counter_range(CntRxDiscards, 0, 64, "RX_DISCARDS");
+  end
+  traffic(10, 10, 1, 1000);
+  drain();
+endtask
+
+// LINK DOWN WITH THE UPPER SIDE STALLED
+task automatic test_down_rx_stalled();
+  bit [31:0] discards;
+  start_link(.auto_restart(1'b1));
+  peer_max_payload = 64;
+  up_rx_beat_budget = 5 + 3;  // the first packet and three beats of the second
+  peer_new_frame_limit = 1 + 4;
+  peer_queue_packet(40);
+  peer_queue_packet(5 * 64);
+  wait_for(peer_frames_sent, 5, 1000, "frames to the block");
+  wait_cycles(300);
+  counter_expect(CntFramesReceived, 5, "FRAMES_RECEIVED");
+
+  allow_loss = 1'b1;
+  peer_new_frame_limit = 1_000_000;
+  peer_start();
+  wait_for(dut_sessions, 2, 400, "block restarting its session");
+  wait_cycles(100);
+  up_rx_beat_budget = -1;
+  wait_cycles(100);
+  check(up_rx_packets == 1 && up_rx_cut_packets == 1, $sformatf(
+        "%0d whole and %0d cut packets upstream", up_rx_packets, up_rx_cut_packets));
+  check(last_cut_bytes == 24 || last_cut_bytes == 32, $sformatf(
+        "cut packet carried %0d bytes", last_cut_bytes));
+  read_counter(CntRxDiscards, discards);
+  check(discards >= 3 && discards <= 4, $sformatf(
+        "RX_DISCARDS %0d for four committed frames of a cut packet", discards));
+
+  wait_state(LinkUp, 5000, "bring-up after the cut");
+  allow_loss = 1'b0;
+  for (int i = 0; i < 6; i++) peer_queue_packet(rand_range(1, 400));
+  drain();
+  check(up_rx_packets == 7, $sformatf("%0d whole packets upstream", up_rx_packets));
+endtask
+
+// RESETS
+task automatic test_reset_dut();
+  bit [31:0] value;
+  start_link();
+  traffic(40, 40, 1, 2000);
+  wait_cycles(3000);
+  allow_loss = 1'b1;
+  dut_reset_now();
+  reg_read(RegId, value, 1'b1);
+  check(value == 32'h4D4F_4C4B, $sformatf("ID in the first cycle after reset reads 0x%08x", value));
+  state_expect(LinkDown, 0, "after reset");
+  set_timers();
+  enable();
+  wait_state(LinkUp, 5000, "bring-up after the reset");
+  wait_cycles(200);
+  allow_loss = 1'b0;
+  traffic(10, 10, 1, 2000);
+  drain();
+  check(up_rx_packets + up_rx_lost >= 40, "packets missing upstream");
+  state_expect(LinkUp, 0, "after the reset");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+endtask
+
+task automatic test_reset_first_cycle();
+  bit [31:0] value;
+  dut_reset_n = 1'b0;
+  wait_cycles(3);
+  @(negedge clk);
+  dut_reset_n = 1'b1;
+  reg_write_now(RegAfcTimer, 32'd100);
+  reg_expect(RegAfcTimer, 100, 32'hFFFF, "AFC_TIMER written in the first cycle");
+  dut_reset();
+  reg_read(RegCtrl, value, 1'b1);
+  check(value == 0, "CTRL after reset");
+  reg_expect(RegAfcTimer, 64, '1, "AFC_TIMER reset value");
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD reset value");
+  reg_expect(RegAfcFrames, 4, '1, "AFC_FRAMES reset value");
+  reg_expect(RegAfcRefresh, 2048, '1, "AFC_REFRESH reset value");
+  reg_expect(RegNacTimer, 512, '1, "NAC_TIMER reset value");
+  reg_expect(RegReplayTimer, 1024, '1, "REPLAY_TIMER reset value");
+  reg_expect(RegInitTimer, 1024, '1, "INIT_TIMER reset value");
+  reg_expect(RegReplayLimit, 4, '1, "REPLAY_LIMIT reset value");
+  for (int i = 0; i < 16; i++) counter_expect(i, 0, $sformatf("counter %0d after reset", i));
+  bring_up();
+  traffic(4, 4, 1, 100);
+  finish_checks();
+endtask
+
+// UPPER SIDE STALLS
+task automatic test_rx_long_stalls();
+  start_link();
+  for (int i = 0; i < 50; i++) peer_queue_packet(rand_range(1, 3000));
+  for (int i = 0; i < 10; i++) begin
+    up_rx_hold = 1'b1;
+    wait_cycles(rand_range(2000, 6000));
+    up_rx_hold = 1'b0;
+    wait_cycles(rand_range(100, 800));
+  end
+  drain(400000);
+  check(seen_nacs == 0, "NAC with the peer inside its credit");
+  finish_checks();
+  clean_counters();
+endtask
+
+// PAYLOAD SIZES
+task automatic test_max_payload();
+  int max_payload = plusarg_int("MAX", 256);
+  start_link(.max_payload(max_payload));
+  peer_max_payload = max_payload;
+  for (int i = 0; i < 20; i++) begin
+    dut_send(rand_range(1, 3 * max_payload));
+    peer_queue_packet(rand_range(1, 3 * max_payload));
+  end
+  dut_send(max_payload);
+  dut_send(max_payload + 1);
+  finish_checks();
+  clean_counters();
+endtask
+
+task automatic test_packet_sizes();
+  start_link();
+  for (int i = 0; i < 40; i++) begin
+    dut_send(1);
+    peer_queue_packet(1);
+  end
+  for (int i = 0; i < 2; i++) begin
+    dut_send(32768);
+    peer_queue_packet(32768);
+  end
+  finish_checks();
+  clean_counters();
+endtask
+
+// FRAME ERRORS
+task automatic test_frame_error();
+  int kind = plusarg_int("KIND", 0);
+  int errors_expected;
+  bit [63:0] start;
+  bit [63:0] payload[$];
+  bit [31:0] value;
+  start_link();
+  traffic(2, 2, 1, 100);
+  drain();
+  wait_cycles(100);
+  for (int i = 0; i < 8; i++) payload.push_back({rand_u32(), rand_u32()});
+  start = make_start(peer_oldest, 64, 1'b1, 1'b1);
+  case (kind)
+    0: begin  // control word inside a frame, then a stray run
+      push_word(start, 1'b1);
+      push_word(payload[0], 1'b0);
+      push_word(make_afc((peer_expected - 1) & 8'hFF, peer_limit()), 1'b1);
+      push_word(payload[1], 1'b0);
+      push_word(make_end(start, payload), 1'b1);
+      errors_expected = 2;
+    end
+    1: begin  // start inside a frame
+      push_word(start, 1'b1);
+      push_word(payload[0], 1'b0);
+      errors_expected = 1;
+    end
+    2: begin  // stray data between frames
+      push_word(payload[0], 1'b0);
+      push_word(payload[1], 1'b0);
+      push_word(make_end(start, payload), 1'b1);
+      errors_expected = 1;
+    end
+    3: begin  // wrong length, short and long, with a good CRC
+      bit [63:0] short_payload[$] = payload[0:6];
+      bit [63:0] long_payload [$] = payload;
+      long_payload.push_back(64'h0);
+      push_word(start, 1'b1);
+      foreach (short_payload[i]) push_word(short_payload[i], 1'b0);
+      push_word(make_end(start, short_payload), 1'b1);
+      push_word(start, 1'b1);
+      foreach (long_payload[i]) push_word(long_payload[i], 1'b0);
+      push_word(make_end(start, long_payload), 1'b1);
+      errors_expected = 2;
+    end
+    4: begin  // no room
+      up_rx_hold = 1'b1;
+      peer_ignore_credit = 1'b1;
+      for (int i = 0; i < 17; i++) peer_queue_packet(256);
+      wait_for(peer_frames_sent, 2 + 17, 2000, "frames beyond the credit");
+      wait_for(seen_nacs, 1, 200, "NAC for no room");
+      up_rx_hold = 1'b0;
+      peer_ignore_credit = 1'b0;
+      errors_expected = 1;
+    end
+    default: begin  // good frame with an unexpected number
+      bit [63:0] ahead = make_start(peer_oldest + 1, 64, 1'b1, 1'b1);
+      push_word(ahead, 1'b1);
+      foreach (payload[i]) push_word(payload[i], 1'b0);
+      push_word(make_end(ahead, payload), 1'b1);
+      errors_expected = 0;
+    end
+  endcase
+  if (kind != 4) peer_queue_packet(64);
+  drain();
+  wait_cycles(300);
+  state_expect(LinkUp, 0, "after a frame error");
+  cause_expect(8'h08, "frame error");
+  if (kind == 4) counter_range(CntFrameErrors, 1, 3, "FRAME_ERRORS");
+  else counter_expect(CntFrameErrors, errors_expected, "FRAME_ERRORS");
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntSeqErrors, kind == 5 ? 1 : 0, "SEQ_ERRORS");
+  check(seen_nacs >= 1, "no NAC for a frame in error");
+  if (kind == 0) counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
+  finish_checks();
+endtask
+
+// DISPATCH
+task automatic run_test(string name);
+  case (name)
+    "bringup_basic": test_bringup_basic();
+    "bringup_stale_init": test_bringup_stale_init();
+    "bringup_init_lost": test_bringup_init_lost();
+    "bringup_staggered": test_bringup_staggered();
+    "afc_lost_replay": test_afc_lost_replay();
+    "afc_lost_credit": test_afc_lost_credit();
+    "afc_lost_refresh": test_afc_lost_refresh();
+    "afc_lost_duplicates": test_afc_lost_duplicates();
+    "nac_lost": test_nac_lost();
+    "nac_lost_replay": test_nac_lost_replay();
+    "corrupt_ctrl": test_corrupt_ctrl();
+    "corrupt_frame": test_corrupt_frame();
+    "symbol_error": test_symbol_error();
+    "credit_stalled": test_credit_stalled();
+    "credit_starvation": test_credit_starvation();
+    "seq_wrap": test_seq_wrap();
+    "window_full": test_window_full();
+    "protocol_error": test_protocol_error();
+    "replay_limit": test_replay_limit();
+    "replay_min_timers": test_replay_min_timers();
+    "nac_during_replay": test_nac_during_replay();
+    "nac_next_new": test_nac_next_new();
+    "init_while_up": test_init_while_up();
+    "down_rx_stalled": test_down_rx_stalled();
+    "reset_dut": test_reset_dut();
+    "reset_first_cycle": test_reset_first_cycle();
+    "rx_long_stalls": test_rx_long_stalls();
+    "max_payload": test_max_payload();
+    "packet_sizes": test_packet_sizes();
+    "frame_error": test_frame_error();
+    default: check(1'b0, $sformatf("no test named %s", name));
+  endcase
+endtask
