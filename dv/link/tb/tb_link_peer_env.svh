@@ -60,6 +60,11 @@ bit afc_limit_seen;
 int dut_charge_given;  // credit words of intact in-order frames given to the block
 int charge_of_last_start;
 int seq_log[$];  // frame numbers sent by the block, for replay order checks
+int start_log_seq[$];
+longint unsigned start_log_cycle[$];
+int afc_log[$];  // acknowledged numbers of the block's AFCs
+longint unsigned nac_driven_cycle;
+longint unsigned end_driven_cycle;
 int up_rx_beat_budget = -1;  // beats the upper side still takes, -1 for no limit
 int last_cut_bytes;
 int peer_new_frame_limit = 1_000_000;
@@ -494,6 +499,7 @@ function automatic void note_driven(tb_link_peer_word word);
     KindEnd: begin
       if (good && !rx_frame_faulted) driven_good_frames++;
       rx_in_frame = 1'b0;
+      end_driven_cycle = cycle;
     end
     KindAfc:
     if (good) begin
@@ -506,6 +512,7 @@ function automatic void note_driven(tb_link_peer_word word);
       afc_limit_seen = 1'b1;
     end
     KindInit: if (good && dut_init_seen) init_driven_after_dut_init = 1'b1;
+    KindNac: if (good) nac_driven_cycle = cycle;
     default: ;
   endcase
 endfunction
@@ -791,6 +798,8 @@ function automatic void observe_tx(bit [63:0] data, bit ctrl);
       tx_frame_lost = lost;
       tx_frame_bad = 1'b0;
       tx_start = data;
+      start_log_seq.push_back(data[55:48]);
+      start_log_cycle.push_back(cycle);
       tx_frame = new;
       tx_frame.seq = data[55:48];
       tx_frame.count = int'(data[47:40]) + 1;
@@ -899,6 +908,7 @@ endfunction
 function automatic void dut_afc(int ack, int limit, bit lost);
   seen_afcs++;
   dut_last_afc_cycle = cycle;
+  afc_log.push_back(ack);
   if (dut_phase != DutUp) begin
     check(dut_phase == DutInitHeard || init_driven_after_dut_init,
           "block sent AFC before hearing the peer");
@@ -1129,6 +1139,7 @@ task automatic dut_reset(int length = 5);
     driven_faulted[k] = 0;
   end
   dut_charge_given = 0;
+  dut_sessions = 0;
   peer_frames_sent = 0;
   peer_frames_replayed = 0;
   dut_max_payload = 256;

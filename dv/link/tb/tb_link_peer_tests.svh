@@ -47,10 +47,38 @@ task automatic clean_counters();
 endtask
 
 task automatic finish_checks();
+  bit [31:0] value;
   drain();
   wait_cycles(300);
   reg_expect(RegStatus, 32'h0000_0002, 32'h00FF_FF03, "STATUS when drained");
   check_tx_counters();
+
+  // Credit and numbers once both ways are idle
+  check(dut_last_limit == ((BufWords + peer_charged) & 16'hFFFF), $sformatf(
+        "last AFC limit %0d, expected the buffer plus %0d words taken", dut_last_limit, peer_charged
+        ));
+  reg_read(RegCredit, value);
+  check(value[31:16] == ((BufWords + peer_charged) & 16'hFFFF), $sformatf(
+        "CREDIT limit advertised %0d", value[31:16]));
+  check(value[15:0] == credit_diff(driven_limit, dut_charged), $sformatf(
+        "CREDIT peer credit left %0d, expected %0d",
+        value[15:0],
+        credit_diff(
+            driven_limit, dut_charged
+        )
+        ));
+  reg_read(RegSeq, value);
+  check(value[7:0] == dut_next_new && value[15:8] == dut_next_new && value[23:16] == peer_oldest,
+        $sformatf(
+        "SEQ 0x%06x, expected next and oldest %0d, expected receive %0d",
+        value[23:0],
+        dut_next_new,
+        peer_oldest
+        ));
+  if (dut_sessions == 1) begin
+    counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
+    counter_expect(CntNacsReceived, driven_good[KindNac], "NACS_RECEIVED");
+  end
   counter_expect(CntFramesReceived, peer_frames_sent_total(), "FRAMES_RECEIVED");
 endtask
 
@@ -883,6 +911,222 @@ task automatic test_frame_error();
   finish_checks();
 endtask
 
+// ACKNOWLEDGMENT TIMING
+// One AFC per AFC_FRAMES commits when the timer and refresh are out of reach
+task automatic test_afc_frames();
+  dut_reset();
+  reg_write(RegAfcFrames, 3);
+  reg_write(RegAfcTimer, 16'hFFFF);
+  reg_write(RegAfcRefresh, 16'hFFFF);
+  peer_afc_refresh = 1_000_000;
+  bring_up();
+  wait_cycles(100);
+  afc_log.delete();
+  for (int i = 0; i < 9; i++) begin
+    peer_queue_packet(8);
+    wait_cycles(60);
+  end
+  wait_cycles(200);
+  check(afc_text() == "2 5 8", $sformatf("AFCs acknowledged %s, expected 2 5 8", afc_text()));
+  counter_expect(CntFramesReceived, 9, "FRAMES_RECEIVED");
+endtask
+
+// An AFC AFC_TIMER cycles after a lone commit, and AFC_REFRESH on an idle link
+task automatic test_afc_timer();
+  longint unsigned intervals[$];
+  longint unsigned previous;
+  dut_reset();
+  reg_write(RegAfcFrames, 16);
+  reg_write(RegAfcTimer, 100);
+  reg_write(RegAfcRefresh, 16'hFFFF);
+  peer_afc_refresh = 1_000_000;
+  bring_up();
+  for (int i = 0; i < 4; i++) begin
+    int afcs;
+    wait_cycles(300);
+    afcs = seen_afcs;
+    peer_queue_packet(rand_range(1, 64));
+    wait_for(seen_afcs, afcs + 1, 400, "AFC on the timer");
+    check(cycle - end_driven_cycle >= 100 - 2 && cycle - end_driven_cycle <= 100 + 20, $sformatf(
+          "AFC %0d cycles after the frame's end word, AFC_TIMER 100", cycle - end_driven_cycle));
+    check(afc_log[afc_log.size()-1] == i, $sformatf(
+          "AFC acknowledges %0d, expected %0d", afc_log[afc_log.size()-1], i));
+  end
+
+  // Refresh alone
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 1000, "disable");
+  reg_write(RegAfcRefresh, 500);
+  peer_start();
+  enable();
+  wait_state(LinkUp, 3000, "bring-up");
+  wait_cycles(100);
+  previous = dut_last_afc_cycle;
+  for (int i = 0; i < 4; i++) begin
+    int afcs = seen_afcs;
+    wait_for(seen_afcs, afcs + 1, 700, "AFC refresh");
+    intervals.push_back(cycle - previous);
+    previous = cycle;
+  end
+  foreach (intervals[i])
+    check(intervals[i] >= 500 - 2 && intervals[i] <= 500 + 10, $sformatf(
+          "AFC refresh after %0d cycles, AFC_REFRESH 500", intervals[i]));
+endtask
+
+function automatic string afc_text();
+  string text = "";
+  foreach (afc_log[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", afc_log[i])};
+  return text;
+endfunction
+
+// The first word of a replay within 48 cycles of the NAC, with a 256-byte frame on the port
+task automatic test_replay_start();
+  longint unsigned slowest = 0;
+  start_link(.replay_timer(65535));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 30000;
+  peer_send_afc();
+  for (int i = 0; i < 100; i++) dut_send(256);
+  for (int round = 0; round < 10; round++) begin
+    int target;
+    int nacs;
+    int found = 0;
+    int newest;
+    longint unsigned nac_at;
+    int wait_start = start_log_seq.size();
+    for (int waited = 0; waited < 2000 && start_log_seq.size() == wait_start; waited++)
+    @(posedge clk);
+    check(start_log_seq.size() > wait_start, "no frame on the port");
+    wait_cycles(rand_range(0, 32));
+    target = dut_oldest;
+    start_log_seq.delete();
+    start_log_cycle.delete();
+    nacs = driven_good[KindNac];
+    push_word(make_nac(target), 1'b1);
+    wait_for(driven_good[KindNac], nacs + 1, link_latency + 10, "NAC driven");
+    nac_at = nac_driven_cycle;
+    for (int waited = 0; waited < 200 && !found; waited++) begin
+      foreach (start_log_seq[i])
+      if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) found = 1;
+      @(posedge clk);
+    end
+    check(found, $sformatf("no replay of frame %0d after its NAC", target));
+    foreach (start_log_seq[i])
+    if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) begin
+      if (start_log_cycle[i] - nac_at > slowest) slowest = start_log_cycle[i] - nac_at;
+      check(start_log_cycle[i] - nac_at <= 48, $sformatf(
+            "replay of frame %0d started %0d cycles after the NAC",
+            target,
+            start_log_cycle[i] - nac_at
+            ));
+      break;
+    end
+
+    // Free all but the newest frame so the replay ends at once.
+    newest = (dut_next_new - 1) & 8'hFF;
+    push_word(make_afc((newest - 1) & 8'hFF, 30000), 1'b1);
+  end
+  note($sformatf("slowest replay start %0d cycles after the NAC", slowest));
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// REGISTERS
+task automatic test_registers();
+  bit [31:0] value;
+  bit [11:0] unmapped[5] = '{12'h02C, 12'h048, 12'h07C, 12'h0C0, 12'hFFC};
+  dut_reset();
+
+  // Writes held within range
+  reg_write(RegMaxPayload, 100);
+  reg_expect(RegMaxPayload, 96, '1, "MAX_PAYLOAD after 100");
+  reg_write(RegMaxPayload, 7);
+  reg_expect(RegMaxPayload, 8, '1, "MAX_PAYLOAD after 7");
+  reg_write(RegMaxPayload, 300);
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD after 300");
+  reg_write(RegAfcFrames, 0);
+  reg_expect(RegAfcFrames, 1, '1, "AFC_FRAMES after 0");
+  reg_write(RegAfcFrames, 17);
+  reg_expect(RegAfcFrames, 16, '1, "AFC_FRAMES after 17");
+  reg_write(RegAfcTimer, 32'h0001_2345);
+  reg_expect(RegAfcTimer, 32'h2345, '1, "AFC_TIMER after 0x12345");
+  reg_write(RegReplayLimit, 32'h1F);
+  reg_expect(RegReplayLimit, 32'hF, '1, "REPLAY_LIMIT after 0x1F");
+
+  // Byte strobes
+  reg_write(RegNacTimer, 32'h0000_1234);
+  reg_write(RegNacTimer, 32'h0000_ABCD, 4'b0010);
+  reg_expect(RegNacTimer, 32'h0000_AB34, '1, "NAC_TIMER after a strobed write");
+
+  // Read-only and unmapped addresses
+  reg_write(RegId, 32'h0);
+  reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID after a write");
+  foreach (unmapped[i]) begin
+    reg_write(unmapped[i], 32'hFFFF_FFFF);
+    reg_expect(unmapped[i], 0, '1, "unmapped");
+  end
+
+  // Settings held while enabled
+  set_timers();
+  reg_write(RegIntEnable, 32'h07);
+  reg_expect(RegIntEnable, 32'h07, '1, "INT_ENABLE");
+  bring_up(1'b1);
+  reg_expect(RegCtrl, 32'h3, '1, "CTRL with RESTART reading 0");
+  reg_write(RegMaxPayload, 64);
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD written while enabled");
+  reg_write(RegReplayTimer, 77);
+  reg_expect(RegReplayTimer, 1024, '1, "REPLAY_TIMER written while enabled");
+
+  // Causes are cleared by writing 1, and the interrupt follows them.
+  reg_expect(RegIntCause, 32'h03, 32'hFF, "INT_CAUSE after bring-up");
+  check(irq, "no interrupt with INIT and UP set and enabled");
+  reg_write(RegIntCause, 32'h01);
+  reg_expect(RegIntCause, 32'h02, 32'hFF, "INT_CAUSE after clearing INIT");
+  check(irq, "interrupt low with UP set and enabled");
+  reg_write(RegIntEnable, 32'h01);
+  wait_cycles(2);
+  check(!irq, "interrupt high with no enabled cause");
+  reg_write(RegIntCause, 32'hFF);
+  reg_expect(RegIntCause, 32'h00, 32'hFF, "INT_CAUSE after clearing all");
+
+  // RESTART in Up is ignored, and ENABLE cleared with RESTART leaves the link Down.
+  reg_write(RegCtrl, 32'h7);
+  wait_cycles(200);
+  state_expect(LinkUp, 0, "RESTART written in Up");
+  check(dut_sessions == 1, "RESTART in Up restarted the session");
+  reg_write(RegCtrl, 32'h4);
+  wait_cycles(300);
+  state_expect(LinkDown, 1, "ENABLE cleared with RESTART");
+  reg_expect(RegIntCause, 32'h04, 32'hFF, "INT_CAUSE after disable");
+  reg_read(RegStatus, value);
+  check(value[23:8] == 0, $sformatf("STATUS frame counts 0x%04x when Down", value[23:8]));
+  reg_write(RegMaxPayload, 64);
+  reg_expect(RegMaxPayload, 64, '1, "MAX_PAYLOAD written while disabled");
+endtask
+
+// Restart of the peer in mid-traffic both ways
+task automatic test_reset_peer();
+  start_link(.auto_restart(1'b1));
+  traffic(30, 30, 1, 3000);
+  wait_cycles(4000);
+  allow_loss = 1'b1;
+  peer_start();
+  wait_for(dut_sessions, 2, 400, "block restarting its session");
+  wait_state(LinkUp, 5000, "bring-up after the peer restart");
+  state_expect(LinkUp, 2, "peer restart");
+  traffic(10, 10, 1, 3000);
+  drain(400000);
+  check(up_rx_packets + up_rx_lost + up_rx_cut_packets == 40, $sformatf(
+        "%0d whole, %0d cut and %0d lost packets upstream of 40",
+        up_rx_packets,
+        up_rx_cut_packets,
+        up_rx_lost
+        ));
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+endtask
+
 // DISPATCH
 task automatic run_test(string name);
   case (name)
@@ -916,6 +1160,11 @@ task automatic run_test(string name);
     "max_payload": test_max_payload();
     "packet_sizes": test_packet_sizes();
     "frame_error": test_frame_error();
+    "afc_frames": test_afc_frames();
+    "afc_timer": test_afc_timer();
+    "replay_start": test_replay_start();
+    "registers": test_registers();
+    "reset_peer": test_reset_peer();
     default: check(1'b0, $sformatf("no test named %s", name));
   endcase
 endtask
