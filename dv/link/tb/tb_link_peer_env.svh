@@ -77,6 +77,9 @@ int seen_afcs;
 int seen_nacs;
 int seen_inits;
 int seen_inits_heard;
+int seen_words;
+longint unsigned tx_start_cycle;
+longint unsigned oldest_moved_cycle;
 
 // Last values the block gave out
 int dut_last_ack;
@@ -503,8 +506,10 @@ function automatic void note_driven(tb_link_peer_word word);
     end
     KindAfc:
     if (good) begin
-      if (seq_diff(word.data[55:48] + 1, dut_oldest) <= seq_diff(dut_next_new, dut_oldest))
+      if (seq_diff(word.data[55:48] + 1, dut_oldest) <= seq_diff(dut_next_new, dut_oldest)) begin
+        if (((word.data[55:48] + 1) & 8'hFF) != dut_oldest) oldest_moved_cycle = cycle;
         dut_oldest = (word.data[55:48] + 1) & 8'hFF;
+      end
       if (dut_phase == DutInitHeard || dut_phase == DutUp || init_driven_after_dut_init)
         afc_driven_in_session = 1'b1;
       if (!afc_limit_seen || credit_diff(word.data[47:32], driven_limit) < 16'h8000)
@@ -776,6 +781,7 @@ endfunction
 function automatic void observe_tx(bit [63:0] data, bit ctrl);
   int kind = word_kind(data, ctrl);
   bit lost = lose_afcs && kind == KindAfc;
+  seen_words++;
   if (lose_action[kind] != FaultNone) begin
     if (lose_skip[kind] > 0) lose_skip[kind]--;
     else begin
@@ -798,6 +804,7 @@ function automatic void observe_tx(bit [63:0] data, bit ctrl);
       tx_frame_lost = lost;
       tx_frame_bad = 1'b0;
       tx_start = data;
+      tx_start_cycle = cycle;
       start_log_seq.push_back(data[55:48]);
       start_log_cycle.push_back(cycle);
       tx_frame = new;
@@ -1036,6 +1043,14 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
     dut_next_new = (dut_next_new + 1) & 8'hFF;
   end else if (age >= 1 && age <= 64 && dut_frames.exists(frame.seq)) begin
     seen_replayed_frames++;
+
+    // The frame on the port when an AFC frees it is finished, and the replay then skips it.
+    if (seq_diff(dut_oldest, frame.seq) >= 1 && seq_diff(dut_oldest, frame.seq) <= 64)
+      check(tx_start_cycle < oldest_moved_cycle + 16, $sformatf(
+            "replayed frame %0d started %0d cycles after an AFC freed it",
+            frame.seq,
+            tx_start_cycle - oldest_moved_cycle
+            ));
     check(frame.same(dut_frames[frame.seq]), $sformatf(
           "replayed frame %0d differs from its first sending", frame.seq));
     if (!dut_in_replay || seq_diff(

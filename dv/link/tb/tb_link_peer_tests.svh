@@ -24,6 +24,9 @@ endtask
 
 task automatic start_link(int replay_timer = 1024, int nac_timer = 512, int afc_refresh = 2048,
                           int max_payload = 256, int replay_limit = 4, bit auto_restart = 1'b0);
+  phy_tx_stall_percent = plusarg_int("TXSTALL", 0);
+  rx_gap_percent = plusarg_int("RXGAP", 0);
+  up_tx_gap_percent = plusarg_int("UPGAP", 0);
   dut_reset();
   set_timers(.replay_timer(replay_timer), .nac_timer(nac_timer), .afc_refresh(afc_refresh),
              .max_payload(max_payload), .replay_limit(replay_limit));
@@ -92,6 +95,21 @@ function automatic string seq_text();
   return text;
 endfunction
 
+// A whole frame of random bytes, outside the peer's own numbering
+function automatic void push_loose_frame(int seq, int count, bit first, bit last);
+  tb_link_peer_frame frame = new;
+  frame.seq   = seq;
+  frame.count = count;
+  frame.first = first;
+  frame.last  = last;
+  for (int w = 0; w < frame.words(); w++) begin
+    bit [63:0] word = {rand_u32(), rand_u32()};
+    for (int b = 0; b < 8; b++) if (8 * w + b >= count) word[8*b+:8] = 8'h00;
+    frame.payload.push_back(word);
+  end
+  push_frame(frame);
+endfunction
+
 // BRING-UP
 task automatic test_bringup_basic();
   bit [31:0] value;
@@ -101,6 +119,14 @@ task automatic test_bringup_basic();
   reg_expect(RegVersion, 32'h0001_0000, '1, "VERSION");
   state_expect(LinkDown, 0, "after reset");
   reg_write(RegIntEnable, 32'hFF);
+
+  // Frames in Down are dropped and counted, and no packet is taken from the upper side.
+  push_loose_frame(0, 40, 1'b1, 1'b1);
+  dut_send(64);
+  wait_cycles(link_latency + 40);
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS after a frame in Down");
+  check(dut_tx_expect.size() == 0, "upper packet taken while Down");
+  check(seen_inits == 0 && seen_afcs == 0, "block sent a word while Down");
   enable();
 
   // INIT with the flag clear goes out at once
@@ -109,6 +135,14 @@ task automatic test_bringup_basic();
   state_expect(LinkInit, -1, "after enable");
   check(irq, "no interrupt for INIT");
 
+  // Frames and NACs in Init are dropped.
+  push_loose_frame(0, 40, 1'b1, 1'b1);
+  push_word(make_nac(0), 1'b1);
+  wait_cycles(link_latency + 40);
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS after a frame in Init");
+  check(dut_tx_expect.size() == 0, "upper packet taken in Init");
+  check(seen_nacs == 0, "NAC for a frame in Init");
+
   // An AFC before the peer is heard takes nothing up
   push_word(make_afc(8'hFF, 600), 1'b1);
   wait_cycles(100);
@@ -116,10 +150,10 @@ task automatic test_bringup_basic();
   check(seen_afcs == 0, "block sent AFC before hearing the peer");
 
   // Hearing the peer sends INIT with the flag at once
-  push_word(make_init(BufWords, 1'b0), 1'b1);
+  push_word(make_init(700, 1'b0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   state_expect(LinkInit, -1, "after hearing the peer");
-  reg_expect(RegPeer, BufWords, 32'hFFFF, "PEER");
+  reg_expect(RegPeer, 700, 32'hFFFF, "PEER");
 
   // The flagged INIT takes the link up with an AFC
   push_word(make_init(BufWords, 1'b1), 1'b1);
@@ -130,7 +164,6 @@ task automatic test_bringup_basic();
   cause_expect(8'h03, "bring-up");
 
   // No data frame before an AFC of the session
-  dut_send(64);
   wait_cycles(400);
   check(seen_new_frames == 0, "block sent a frame before receiving an AFC of the session");
   reg_expect(RegStatus, 32'h0001_0002, 32'h00FF_FF03, "STATUS with one frame waiting");
@@ -151,7 +184,11 @@ task automatic test_bringup_basic();
   counter_expect(CntAfcsReceived, 3, "AFCS_RECEIVED");
   counter_expect(CntAfcsSent, 1, "AFCS_SENT");
   counter_expect(CntFramesSent, 1, "FRAMES_SENT");
-  clean_counters();
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS");
+  counter_expect(CntFramesReceived, 0, "FRAMES_RECEIVED");
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntTxDiscards, 0, "TX_DISCARDS");
 endtask
 
 // An INIT that reaches the block before its first INIT has left does not count.
@@ -278,6 +315,7 @@ task automatic test_afc_lost_replay();
   reg_expect(RegStatus, 32'h0000_0002, 32'h0000_FF03, "STATUS after the replay");
   counter_expect(CntReplays, 1, "REPLAYS");
   counter_expect(CntFramesReplayed, 1, "FRAMES_REPLAYED");
+  cause_expect(8'h20, "replay");
   finish_checks();
   clean_counters();
 endtask
@@ -555,6 +593,7 @@ endtask
 // PROTOCOL ERRORS
 task automatic test_protocol_error();
   int kind = plusarg_int("KIND", 0);
+  int words;
   bit [63:0] word;
   start_link(.replay_timer(30000));
   peer_afc_enable  = 1'b0;
@@ -585,7 +624,12 @@ task automatic test_protocol_error();
   state_expect(LinkDown, 4, "protocol error");
   counter_expect(CntProtocolErrors, 1, "PROTOCOL_ERRORS");
   counter_expect(CntTxDiscards, 3, "TX_DISCARDS");
-  cause_expect(8'h44, "protocol error");
+  cause_expect(8'hC4, "protocol error");
+
+  // Nothing leaves the block while Down, so pending words and timers are gone.
+  words = seen_words;
+  wait_cycles(3000);
+  check(seen_words == words, $sformatf("%0d words sent while Down", seen_words - words));
   peer_afc_enable = 1'b1;
   peer_limit_hold = 1'b0;
 
@@ -1127,6 +1171,45 @@ task automatic test_reset_peer();
   counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
 endtask
 
+// Link down with a packet partly taken from the upper side
+task automatic test_down_tx_partial();
+  int table_count;
+  int state, cause, unacked, no_progress;
+  bit [31:0] value;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 64;  // two full frames
+  start_link();
+  dut_send(32768);
+  wait_cycles(3000);
+  check(up_tx_queue.size() == 1 && up_tx_offset > 0 && up_tx_offset < 32768, $sformatf(
+        "packet not stopped part way, %0d bytes taken", up_tx_offset));
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(unacked == 0 && table_count >= 1, $sformatf(
+        "%0d frames unacknowledged and %0d in the table", unacked, table_count));
+
+  // The credit limit moves back, which takes the link down.
+  allow_loss = 1'b1;
+  push_word(make_afc((peer_expected - 1) & 8'hFF, 63), 1'b1);
+  wait_state(LinkDown, 500, "protocol error");
+  for (int i = 0; i < 10000 && up_tx_queue.size() > 0; i++) @(posedge clk);
+  check(up_tx_queue.size() == 0, $sformatf(
+        "rest of the packet not taken, %0d bytes in", up_tx_offset));
+  counter_expect(CntTxDiscards, table_count + 1, "TX_DISCARDS");
+  cause_expect(8'h80, "discard");
+
+  // A new packet waits for the link to come up.
+  dut_send(100);
+  wait_cycles(500);
+  check(up_tx_offset == 0 && up_tx_queue.size() == 1, "packet taken while Down");
+  peer_limit_hold = 1'b0;
+  peer_start();
+  reg_write(RegCtrl, 32'h5);
+  wait_state(LinkUp, 5000, "restart");
+  allow_loss = 1'b0;
+  dut_send(500);
+  finish_checks();
+endtask
+
 // DISPATCH
 task automatic run_test(string name);
   case (name)
@@ -1165,6 +1248,7 @@ task automatic run_test(string name);
     "replay_start": test_replay_start();
     "registers": test_registers();
     "reset_peer": test_reset_peer();
+    "down_tx_partial": test_down_tx_partial();
     default: check(1'b0, $sformatf("no test named %s", name));
   endcase
 endtask
