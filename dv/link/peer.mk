@@ -1,23 +1,23 @@
 # SCRIPTED-PEER BENCH
-# One block against a peer scripted in the testbench.
-LINK_FILELIST ?= rtl/link/mo_link.f
-LINK_PEER_DIR = $(BUILD)/link/peer
-LINK_PEER_TESTLIST := dv/link/tests/testlist_peer
-LINK_PEER_SOURCES = -Idv/link/tb -f $(LINK_FILELIST) $(MODEL_FILES) dv/link/tb/tb_link_pkg.sv \
-  dv/link/tb/tb_link_peer.sv
-LINK_PEER_SUITE = --suite link-peer $(LINK_PEER_TESTLIST) 0 \
-  '$(LINK_PEER_DIR)/tb_link_peer $(TB_RUN_FLAGS) {plusargs}'
+# One block against a peer scripted in the testbench. This file is included at
+# the end of dv/link/link.mk and takes its sources and build folder from there.
+LINK_PEER_LIST := dv/link/tests/testlist_peer
+# The bench is compiled without optimization. Each test is one process of many
+# inlined waits, which took the compiler over ten minutes at the default level,
+# and the longest test still runs in a few seconds.
+LINK_PEER_SOURCES = -CFLAGS -O0 -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) \
+  $(LINK_TB_DIR)/tb_link_pkg.sv $(LINK_TB_DIR)/tb_link_peer.sv
 
-.PHONY: link-peer-build link-peer-test link-peer-run
+LINK_BUILDS += link-build-peer
+LINK_SUITES += --suite link-peer $(LINK_PEER_LIST) 0 \
+  '$(LINK_BUILD)/peer/tb_link_peer $(TB_RUN_FLAGS) {plusargs}'
 
-link-peer-build:
-	@[ -f $(LINK_FILELIST) ] || { echo "error: $(LINK_FILELIST) is missing"; exit 1; }
-	$(call tb_build,tb_link_peer,$(LINK_PEER_SOURCES),$(LINK_PEER_DIR),$(BUILD)/link_peer.build.log,link peer bench)
+.PHONY: link-build-peer link-peer-run
 
-link-peer-test: $(BUILD)/.dir
-	@$(MAKE) --no-print-directory $(sub_jobs) link-peer-build
-	@$(RUNNER) $(LINK_PEER_SUITE)
+link-build-peer: $(BUILD)/.dir
+	$(call tb_build,tb_link_peer,$(LINK_PEER_SOURCES),$(LINK_BUILD)/peer,$(LINK_BUILD)/peer.build.log,the link peer bench)
 
-# One test: make link-peer-run TEST=name SEED=n PLUSARGS='+KIND=1'
-link-peer-run: link-peer-build
-	$(LINK_PEER_DIR)/tb_link_peer $(subst {seed},$(SEED),$(TB_RUN_FLAGS)) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
+# One test of the peer bench: make link-peer-run TEST=name SEED=n PLUSARGS='+KIND=1'
+link-peer-run: link-build-peer
+	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
+	$(LINK_BUILD)/peer/tb_link_peer $(subst {seed},$(SEED),$(TB_RUN_FLAGS)) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)

@@ -53,12 +53,17 @@ module tb_link_peer;
 
   // TEST SELECTION
   initial begin
+    // Reset starts with an edge, so that the asynchronous reset acts from the first cycle.
+    #0.1 dut_reset_n = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup_basic";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hD1B5_4A32_D192_ED03);
     if (rng_state == 0) rng_state = 1;
-    run_test(test_name);
+    if (test_known(test_name)) begin
+      test_ready = 1'b1;
+      wait (test_done);
+    end else check(1'b0, $sformatf("no test named %s", test_name));
     wait_cycles(20);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);

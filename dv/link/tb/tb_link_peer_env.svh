@@ -233,8 +233,8 @@ function automatic string kind_name(int kind);
 endfunction
 
 // REGISTER PORT
-task automatic reg_write(bit [11:0] address, bit [31:0] value, bit [3:0] strobe = 4'hF,
-                         bit now = 1'b0);
+task automatic axil_write(bit [11:0] address, bit [31:0] value, bit [3:0] strobe = 4'hF,
+                          bit now = 1'b0);
   bit aw_done = 1'b0;
   bit w_done = 1'b0;
   bit b_done = 1'b0;
@@ -272,12 +272,7 @@ task automatic reg_write(bit [11:0] address, bit [31:0] value, bit [3:0] strobe 
   axil_req.b_ready  = 1'b0;
 endtask
 
-// With now set the address goes out at once, so a caller right after reset hits the first cycle.
-task automatic reg_write_now(bit [11:0] address, bit [31:0] value);
-  reg_write(address, value, 4'hF, 1'b1);
-endtask
-
-task automatic reg_read(bit [11:0] address, output bit [31:0] value, input bit now = 1'b0);
+task automatic axil_read(bit [11:0] address, output bit [31:0] value, input bit now = 1'b0);
   bit ar_done = 1'b0;
   bit r_done = 1'b0;
   int unsigned waited = 0;
@@ -307,6 +302,62 @@ task automatic reg_read(bit [11:0] address, output bit [31:0] value, input bit n
   end
   axil_req.ar_valid = 1'b0;
   axil_req.r_ready  = 1'b0;
+endtask
+
+// Tests queue their accesses for one process that owns the port. Verilator inlines
+// every task that waits into its caller, and the queue keeps each call site small.
+typedef struct packed {
+  bit write;
+  bit [11:0] address;
+  bit [31:0] data;
+  bit [3:0] strobe;
+  int ticket;
+} reg_request_t;
+
+reg_request_t reg_requests[$];
+bit [31:0] reg_results[int];
+int reg_issued = 0;
+int reg_done = 0;
+
+always begin : register_port
+  reg_request_t request;
+  bit [31:0] value;
+  @(negedge clk);
+  if (reg_requests.size() > 0) begin
+    request = reg_requests.pop_front();
+    value   = '0;
+    if (request.write) axil_write(request.address, request.data, request.strobe, 1'b1);
+    else axil_read(request.address, value, 1'b1);
+    reg_results[request.ticket] = value;
+    reg_done++;
+  end
+end
+
+task automatic reg_access(bit write, bit [11:0] address, bit [31:0] data, bit [3:0] strobe,
+                          output bit [31:0] value);
+  int ticket = reg_issued++;
+  reg_requests.push_back('{write, address, data, strobe, ticket});
+  while (reg_done <= ticket) @(posedge clk);
+  value = reg_results[ticket];
+  reg_results.delete(ticket);
+endtask
+
+task automatic reg_write(bit [11:0] address, bit [31:0] value, bit [3:0] strobe = 4'hF);
+  bit [31:0] unused;
+  reg_access(1'b1, address, value, strobe, unused);
+endtask
+
+task automatic reg_read(bit [11:0] address, output bit [31:0] value);
+  reg_access(1'b0, address, '0, 4'hF, value);
+endtask
+
+// These start at once, so a caller right after reset hits the first cycle.
+task automatic reg_read_now(bit [11:0] address, output bit [31:0] value);
+  axil_read(address, value, 1'b1);
+endtask
+
+task automatic reg_write_now(bit [11:0] address, bit [31:0] value);
+  axil_write(address, value, 4'hF, 1'b1);
 endtask
 
 task automatic reg_expect(bit [11:0] address, bit [31:0] expected, bit [31:0] mask = '1,
@@ -378,7 +429,7 @@ task automatic wait_state(int state, int limit, string what);
 endtask
 
 // CLOCK AND RESET
-logic dut_reset_n = 1'b0;
+logic dut_reset_n = 1'b1;
 assign rst_n = dut_reset_n;
 
 always @(posedge clk) begin

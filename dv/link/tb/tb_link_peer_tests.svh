@@ -793,7 +793,7 @@ task automatic test_reset_dut();
   wait_cycles(3000);
   allow_loss = 1'b1;
   dut_reset_now();
-  reg_read(RegId, value, 1'b1);
+  reg_read_now(RegId, value);
   check(value == 32'h4D4F_4C4B, $sformatf("ID in the first cycle after reset reads 0x%08x", value));
   state_expect(LinkDown, 0, "after reset");
   set_timers();
@@ -817,7 +817,7 @@ task automatic test_reset_first_cycle();
   reg_write_now(RegAfcTimer, 32'd100);
   reg_expect(RegAfcTimer, 100, 32'hFFFF, "AFC_TIMER written in the first cycle");
   dut_reset();
-  reg_read(RegCtrl, value, 1'b1);
+  reg_read_now(RegCtrl, value);
   check(value == 0, "CTRL after reset");
   reg_expect(RegAfcTimer, 64, '1, "AFC_TIMER reset value");
   reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD reset value");
@@ -1048,7 +1048,9 @@ task automatic test_replay_start();
     start_log_cycle.delete();
     nacs = driven_good[KindNac];
     push_word(make_nac(target), 1'b1);
-    wait_for(driven_good[KindNac], nacs + 1, link_latency + 10, "NAC driven");
+    for (int waited = 0; waited < link_latency + 10 && driven_good[KindNac] <= nacs; waited++)
+    @(posedge clk);
+    check(driven_good[KindNac] > nacs, "NAC not driven");
     nac_at = nac_driven_cycle;
     for (int waited = 0; waited < 200 && !found; waited++) begin
       foreach (start_log_seq[i])
@@ -1211,44 +1213,98 @@ task automatic test_down_tx_partial();
 endtask
 
 // DISPATCH
-task automatic run_test(string name);
+// Each test runs in a process of its own. Verilator inlines every task that
+// waits into its caller, and one process calling every test grew too large to
+// compile.
+bit test_ready = 1'b0;
+bit test_done = 1'b0;
+
+`define TB_LINK_PEER_TEST(NAME) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == `"NAME`") begin \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+`TB_LINK_PEER_TEST(bringup_basic)
+`TB_LINK_PEER_TEST(bringup_stale_init)
+`TB_LINK_PEER_TEST(bringup_init_lost)
+`TB_LINK_PEER_TEST(bringup_staggered)
+`TB_LINK_PEER_TEST(afc_lost_replay)
+`TB_LINK_PEER_TEST(afc_lost_credit)
+`TB_LINK_PEER_TEST(afc_lost_refresh)
+`TB_LINK_PEER_TEST(afc_lost_duplicates)
+`TB_LINK_PEER_TEST(nac_lost)
+`TB_LINK_PEER_TEST(nac_lost_replay)
+`TB_LINK_PEER_TEST(corrupt_ctrl)
+`TB_LINK_PEER_TEST(corrupt_frame)
+`TB_LINK_PEER_TEST(symbol_error)
+`TB_LINK_PEER_TEST(credit_stalled)
+`TB_LINK_PEER_TEST(credit_starvation)
+`TB_LINK_PEER_TEST(seq_wrap)
+`TB_LINK_PEER_TEST(window_full)
+`TB_LINK_PEER_TEST(protocol_error)
+`TB_LINK_PEER_TEST(replay_limit)
+`TB_LINK_PEER_TEST(replay_min_timers)
+`TB_LINK_PEER_TEST(nac_during_replay)
+`TB_LINK_PEER_TEST(nac_next_new)
+`TB_LINK_PEER_TEST(init_while_up)
+`TB_LINK_PEER_TEST(down_rx_stalled)
+`TB_LINK_PEER_TEST(reset_dut)
+`TB_LINK_PEER_TEST(reset_first_cycle)
+`TB_LINK_PEER_TEST(rx_long_stalls)
+`TB_LINK_PEER_TEST(max_payload)
+`TB_LINK_PEER_TEST(packet_sizes)
+`TB_LINK_PEER_TEST(frame_error)
+`TB_LINK_PEER_TEST(afc_frames)
+`TB_LINK_PEER_TEST(afc_timer)
+`TB_LINK_PEER_TEST(replay_start)
+`TB_LINK_PEER_TEST(registers)
+`TB_LINK_PEER_TEST(reset_peer)
+`TB_LINK_PEER_TEST(down_tx_partial)
+
+function automatic bit test_known(string name);
   case (name)
-    "bringup_basic": test_bringup_basic();
-    "bringup_stale_init": test_bringup_stale_init();
-    "bringup_init_lost": test_bringup_init_lost();
-    "bringup_staggered": test_bringup_staggered();
-    "afc_lost_replay": test_afc_lost_replay();
-    "afc_lost_credit": test_afc_lost_credit();
-    "afc_lost_refresh": test_afc_lost_refresh();
-    "afc_lost_duplicates": test_afc_lost_duplicates();
-    "nac_lost": test_nac_lost();
-    "nac_lost_replay": test_nac_lost_replay();
-    "corrupt_ctrl": test_corrupt_ctrl();
-    "corrupt_frame": test_corrupt_frame();
-    "symbol_error": test_symbol_error();
-    "credit_stalled": test_credit_stalled();
-    "credit_starvation": test_credit_starvation();
-    "seq_wrap": test_seq_wrap();
-    "window_full": test_window_full();
-    "protocol_error": test_protocol_error();
-    "replay_limit": test_replay_limit();
-    "replay_min_timers": test_replay_min_timers();
-    "nac_during_replay": test_nac_during_replay();
-    "nac_next_new": test_nac_next_new();
-    "init_while_up": test_init_while_up();
-    "down_rx_stalled": test_down_rx_stalled();
-    "reset_dut": test_reset_dut();
-    "reset_first_cycle": test_reset_first_cycle();
-    "rx_long_stalls": test_rx_long_stalls();
-    "max_payload": test_max_payload();
-    "packet_sizes": test_packet_sizes();
-    "frame_error": test_frame_error();
-    "afc_frames": test_afc_frames();
-    "afc_timer": test_afc_timer();
-    "replay_start": test_replay_start();
-    "registers": test_registers();
-    "reset_peer": test_reset_peer();
-    "down_tx_partial": test_down_tx_partial();
-    default: check(1'b0, $sformatf("no test named %s", name));
+    "bringup_basic": return 1'b1;
+    "bringup_stale_init": return 1'b1;
+    "bringup_init_lost": return 1'b1;
+    "bringup_staggered": return 1'b1;
+    "afc_lost_replay": return 1'b1;
+    "afc_lost_credit": return 1'b1;
+    "afc_lost_refresh": return 1'b1;
+    "afc_lost_duplicates": return 1'b1;
+    "nac_lost": return 1'b1;
+    "nac_lost_replay": return 1'b1;
+    "corrupt_ctrl": return 1'b1;
+    "corrupt_frame": return 1'b1;
+    "symbol_error": return 1'b1;
+    "credit_stalled": return 1'b1;
+    "credit_starvation": return 1'b1;
+    "seq_wrap": return 1'b1;
+    "window_full": return 1'b1;
+    "protocol_error": return 1'b1;
+    "replay_limit": return 1'b1;
+    "replay_min_timers": return 1'b1;
+    "nac_during_replay": return 1'b1;
+    "nac_next_new": return 1'b1;
+    "init_while_up": return 1'b1;
+    "down_rx_stalled": return 1'b1;
+    "reset_dut": return 1'b1;
+    "reset_first_cycle": return 1'b1;
+    "rx_long_stalls": return 1'b1;
+    "max_payload": return 1'b1;
+    "packet_sizes": return 1'b1;
+    "frame_error": return 1'b1;
+    "afc_frames": return 1'b1;
+    "afc_timer": return 1'b1;
+    "replay_start": return 1'b1;
+    "registers": return 1'b1;
+    "reset_peer": return 1'b1;
+    "down_tx_partial": return 1'b1;
+    default: return 1'b0;
   endcase
-endtask
+endfunction
+
+`undef TB_LINK_PEER_TEST
