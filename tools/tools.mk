@@ -243,3 +243,11 @@ gate-test:
 MUTANT_SIM_FLAGS := --timescale 1ns/1ps --error-exit 1
 MUTANT_TOP_SIM = poppy sim -f $(TB_FILELIST) --top $(TB_TOP) $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_UNIT_SIM = poppy sim -f dv/unit/{bench}/tb_{bench}.f --top tb_{bench} $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+
+# LINK PEER BENCH IN THE SECOND SIMULATOR
+# dv/link/peer.mk adds this suite to the link tests when it is defined.
+LINK_PEER_SIM_SUITE = --suite poppy-link-peer $(LINK_PEER_LIST) 0 \
+  'poppy sim -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_DIR)/tb_link_pkg.sv \
+  $(LINK_TB_DIR)/tb_link_peer.sv --top tb_link_peer $(POPPY_FLAGS) --seed {seed} {plusargs}'
+
+link-build-peer: sim-prepare
