@@ -73,6 +73,7 @@ RUNNER := $(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIME
 
 # The house tools add their own steps and suites.
 include tools/tools.mk
+include dv/link/ufshc.mk
 
 # A make call below takes the caller's job slots when it has them, and JOBS slots otherwise.
 sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))

@@ -21,6 +21,16 @@ module tb_top;
   logic rx_valid;
   logic rx_ready;
   logic [Cfg.NumQueues-1:0] irq;
+  logic [63:0] device_tx_data;
+  logic [7:0] device_tx_keep;
+  logic device_tx_last;
+  logic device_tx_valid;
+  logic device_tx_ready;
+  logic [63:0] device_rx_data;
+  logic [7:0] device_rx_keep;
+  logic device_rx_last;
+  logic device_rx_valid;
+  logic device_rx_ready;
 
   assign rst_n = ctl.rst_n;
   assign ctl.irq = MaxQueues'(irq);
@@ -62,22 +72,60 @@ module tb_top;
   tb_link_sink u_sink (
     .clk_i(clk),
     .rst_ni(rst_n),
-    .data_i(tx_data),
-    .keep_i(tx_keep),
-    .last_i(tx_last),
-    .valid_i(tx_valid),
-    .ready_o(tx_ready)
+    .data_i(device_tx_data),
+    .keep_i(device_tx_keep),
+    .last_i(device_tx_last),
+    .valid_i(device_tx_valid),
+    .ready_o(device_tx_ready)
   );
 
   tb_link_source u_source (
     .clk_i(clk),
     .rst_ni(rst_n),
-    .data_o(rx_data),
-    .keep_o(rx_keep),
-    .last_o(rx_last),
-    .valid_o(rx_valid),
-    .ready_i(rx_ready)
+    .data_o(device_rx_data),
+    .keep_o(device_rx_keep),
+    .last_o(device_rx_last),
+    .valid_o(device_rx_valid),
+    .ready_i(device_rx_ready)
   );
+
+  // LINK BETWEEN ENGINE AND DEVICE
+`ifdef TB_OVER_LINK
+  tb_link_bridge u_link (
+    .clk_i(clk),
+    .host_tx_data_i(tx_data),
+    .host_tx_keep_i(tx_keep),
+    .host_tx_last_i(tx_last),
+    .host_tx_valid_i(tx_valid),
+    .host_tx_ready_o(tx_ready),
+    .host_rx_data_o(rx_data),
+    .host_rx_keep_o(rx_keep),
+    .host_rx_last_o(rx_last),
+    .host_rx_valid_o(rx_valid),
+    .host_rx_ready_i(rx_ready),
+    .device_tx_data_o(device_tx_data),
+    .device_tx_keep_o(device_tx_keep),
+    .device_tx_last_o(device_tx_last),
+    .device_tx_valid_o(device_tx_valid),
+    .device_tx_ready_i(device_tx_ready),
+    .device_rx_data_i(device_rx_data),
+    .device_rx_keep_i(device_rx_keep),
+    .device_rx_last_i(device_rx_last),
+    .device_rx_valid_i(device_rx_valid),
+    .device_rx_ready_o(device_rx_ready)
+  );
+`else
+  assign device_tx_data = tx_data;
+  assign device_tx_keep = tx_keep;
+  assign device_tx_last = tx_last;
+  assign device_tx_valid = tx_valid;
+  assign tx_ready = device_tx_ready;
+  assign rx_data = device_rx_data;
+  assign rx_keep = device_rx_keep;
+  assign rx_last = device_rx_last;
+  assign rx_valid = device_rx_valid;
+  assign device_rx_ready = rx_ready;
+`endif
 
   // RESET AND INTERRUPT CHECKS
   // While reset is low no port may offer or accept a transfer.
@@ -152,7 +200,13 @@ module tb_top;
     @(negedge clk);
     ctl.rst_n = 1'b1;
 
+`ifdef TB_OVER_LINK
+    u_link.bring_up();
+`endif
     tests.run(name);
+`ifdef TB_OVER_LINK
+    u_link.finish_check();
+`endif
 
     $display("cycles %0d, AXI read beats %0d, write beats %0d, rx stalled %0d of %0d valid cycles",
              cycles, u_mem.read_beats, u_mem.write_beats, u_source.stalled_cycles, u_source.valid_cycles);

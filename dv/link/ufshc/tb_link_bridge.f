@@ -1,0 +1,4 @@
++incdir+dv/link/ufshc
+dv/link/tb/tb_link_pkg.sv
+dv/link/tb/tb_link_channel.sv
+dv/link/ufshc/tb_link_bridge.sv

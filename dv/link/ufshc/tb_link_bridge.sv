@@ -1,0 +1,473 @@
+module tb_link_bridge #(
+    parameter int unsigned Latency = 64
+) (
+    input  logic        clk_i,
+
+    // Engine side
+    input  logic [63:0] host_tx_data_i,
+    input  logic [7:0]  host_tx_keep_i,
+    input  logic        host_tx_last_i,
+    input  logic        host_tx_valid_i,
+    output logic        host_tx_ready_o,
+    output logic [63:0] host_rx_data_o,
+    output logic [7:0]  host_rx_keep_o,
+    output logic        host_rx_last_o,
+    output logic        host_rx_valid_o,
+    input  logic        host_rx_ready_i,
+
+    // Device model side
+    output logic [63:0] device_tx_data_o,
+    output logic [7:0]  device_tx_keep_o,
+    output logic        device_tx_last_o,
+    output logic        device_tx_valid_o,
+    input  logic        device_tx_ready_i,
+    input  logic [63:0] device_rx_data_i,
+    input  logic [7:0]  device_rx_keep_i,
+    input  logic        device_rx_last_i,
+    input  logic        device_rx_valid_i,
+    output logic        device_rx_ready_o
+);
+  import mo_link_pkg::*;
+  import tb_top_pkg::tb_log;
+
+  `include "tb_link_score.svh"
+
+  localparam int unsigned Sides = 2;
+  localparam int unsigned BufWords = MoLinkDefaultCfg.BufWords;
+  localparam int unsigned RegTimeout = 2000;
+  localparam int unsigned UpTimeout = 40000;
+  localparam int unsigned DrainTimeout = 60000;
+  localparam logic [31:0] WatchedCauses = (32'h1 << CauseDown) | (32'h1 << CauseProtocol) | (32'h1 << CauseDiscard);
+
+  typedef logic [31:0] counters_t[NumCounters];
+
+  // Side 0 faces the engine and side 1 the device model.
+  logic rst_n;
+  axil_req_t axil_req[Sides];
+  axil_rsp_t axil_rsp[Sides];
+  logic irq[Sides];
+  bit up;
+  longint unsigned cycle;
+
+  logic [63:0] phy_tx_data[Sides];
+  logic phy_tx_ctrl[Sides];
+  logic phy_tx_valid[Sides];
+  logic phy_tx_ready[Sides];
+  logic [63:0] phy_rx_data[Sides];
+  logic phy_rx_ctrl[Sides];
+  logic phy_rx_err[Sides];
+  logic phy_rx_valid[Sides];
+
+  // SETTINGS
+  int unsigned max_payload = 256;
+  int unsigned afc_frames = 4;
+  int unsigned ready_low_percent = 0;
+  bit errors_on;
+
+  tb_link_score to_device = new("link to device");
+  tb_link_score to_host = new("link to engine");
+
+  // An edge on the reset is needed for the ends to take it, so it starts high
+  // for a moment.
+  initial begin
+    rst_n = 1'b1;
+    for (int side = 0; side < Sides; side++) axil_req[side] = '0;
+    #1 rst_n = 1'b0;
+    void'($value$plusargs("LINK_MAX_PAYLOAD=%d", max_payload));
+    void'($value$plusargs("LINK_AFC_FRAMES=%d", afc_frames));
+    void'($value$plusargs("LINK_READY_LOW=%d", ready_low_percent));
+    errors_on = $test$plusargs("LINK_ERRORS");
+    to_device.max_payload = max_payload;
+    to_host.max_payload = max_payload;
+  end
+
+  // LINK ENDS
+  mo_link u_link_host (
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .axil_req_i(axil_req[0]),
+    .axil_rsp_o(axil_rsp[0]),
+    .irq_o(irq[0]),
+    .up_tx_data_i(host_tx_data_i),
+    .up_tx_keep_i(host_tx_keep_i),
+    .up_tx_last_i(host_tx_last_i),
+    .up_tx_valid_i(host_tx_valid_i),
+    .up_tx_ready_o(host_tx_ready_o),
+    .up_rx_data_o(host_rx_data_o),
+    .up_rx_keep_o(host_rx_keep_o),
+    .up_rx_last_o(host_rx_last_o),
+    .up_rx_valid_o(host_rx_valid_o),
+    .up_rx_ready_i(host_rx_ready_i),
+    .phy_tx_data_o(phy_tx_data[0]),
+    .phy_tx_ctrl_o(phy_tx_ctrl[0]),
+    .phy_tx_valid_o(phy_tx_valid[0]),
+    .phy_tx_ready_i(phy_tx_ready[0]),
+    .phy_rx_data_i(phy_rx_data[0]),
+    .phy_rx_ctrl_i(phy_rx_ctrl[0]),
+    .phy_rx_err_i(phy_rx_err[0]),
+    .phy_rx_valid_i(phy_rx_valid[0])
+  );
+
+  mo_link u_link_device (
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .axil_req_i(axil_req[1]),
+    .axil_rsp_o(axil_rsp[1]),
+    .irq_o(irq[1]),
+    .up_tx_data_i(device_rx_data_i),
+    .up_tx_keep_i(device_rx_keep_i),
+    .up_tx_last_i(device_rx_last_i),
+    .up_tx_valid_i(device_rx_valid_i),
+    .up_tx_ready_o(device_rx_ready_o),
+    .up_rx_data_o(device_tx_data_o),
+    .up_rx_keep_o(device_tx_keep_o),
+    .up_rx_last_o(device_tx_last_o),
+    .up_rx_valid_o(device_tx_valid_o),
+    .up_rx_ready_i(device_tx_ready_i),
+    .phy_tx_data_o(phy_tx_data[1]),
+    .phy_tx_ctrl_o(phy_tx_ctrl[1]),
+    .phy_tx_valid_o(phy_tx_valid[1]),
+    .phy_tx_ready_i(phy_tx_ready[1]),
+    .phy_rx_data_i(phy_rx_data[1]),
+    .phy_rx_ctrl_i(phy_rx_ctrl[1]),
+    .phy_rx_err_i(phy_rx_err[1]),
+    .phy_rx_valid_i(phy_rx_valid[1])
+  );
+
+  // CHANNELS
+  tb_link_channel #(
+    .Latency(Latency),
+    .Stream(1)
+  ) u_channel_down (
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .in_data_i(phy_tx_data[0]),
+    .in_ctrl_i(phy_tx_ctrl[0]),
+    .in_valid_i(phy_tx_valid[0]),
+    .in_ready_o(phy_tx_ready[0]),
+    .out_data_o(phy_rx_data[1]),
+    .out_ctrl_o(phy_rx_ctrl[1]),
+    .out_err_o(phy_rx_err[1]),
+    .out_valid_o(phy_rx_valid[1])
+  );
+
+  tb_link_channel #(
+    .Latency(Latency),
+    .Stream(2)
+  ) u_channel_up (
+    .clk_i(clk_i),
+    .rst_ni(rst_n),
+    .in_data_i(phy_tx_data[1]),
+    .in_ctrl_i(phy_tx_ctrl[1]),
+    .in_valid_i(phy_tx_valid[1]),
+    .in_ready_o(phy_tx_ready[1]),
+    .out_data_o(phy_rx_data[0]),
+    .out_ctrl_o(phy_rx_ctrl[0]),
+    .out_err_o(phy_rx_err[0]),
+    .out_valid_o(phy_rx_valid[0])
+  );
+
+  always @(posedge clk_i) cycle++;
+
+  // PACKET SCOREBOARD
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      if (host_tx_valid_i && host_tx_ready_o) to_device.take(host_tx_data_i, host_tx_keep_i, host_tx_last_i);
+      if (device_tx_valid_o && device_tx_ready_i) to_device.deliver(device_tx_data_o, device_tx_keep_o, device_tx_last_o);
+      if (device_rx_valid_i && device_rx_ready_o) to_host.take(device_rx_data_i, device_rx_keep_i, device_rx_last_i);
+      if (host_rx_valid_o && host_rx_ready_i) to_host.deliver(host_rx_data_o, host_rx_keep_o, host_rx_last_o);
+    end
+  end
+
+  // The watched causes are enabled at bring-up, so the interrupt must stay
+  // low for as long as the link carries the test.
+  always @(posedge clk_i) begin
+    if (up) begin
+      for (int side = 0; side < Sides; side++)
+        if (irq[side] !== 1'b0)
+          tb_log::error($sformatf("link %0d: interrupt raised while carrying traffic (down, protocol error or discard)", side));
+    end
+  end
+
+  // REGISTER ACCESS
+  // Requests change at the falling edge and are sampled at the rising edge.
+  task automatic reg_write(int side, logic [AxilAddrWidth-1:0] address, logic [31:0] value);
+    int unsigned cycle = 0;
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    bit b_done = 1'b0;
+    @(negedge clk_i);
+    axil_req[side].aw.addr = address;
+    axil_req[side].aw.prot = 3'b000;
+    axil_req[side].w.data = value;
+    axil_req[side].w.strb = 4'hF;
+    axil_req[side].aw_valid = 1'b1;
+    axil_req[side].w_valid = 1'b1;
+    axil_req[side].b_ready = 1'b1;
+    while (!b_done) begin
+      @(posedge clk_i);
+      if (axil_rsp[side].b_valid) begin
+        if (!aw_done || !w_done) tb_log::error($sformatf("link %0d: write response before the write was taken", side));
+        tb_log::check(axil_rsp[side].b_resp == 2'b00,
+                      $sformatf("link %0d: write 0x%03x answered 0x%0x, expected OKAY", side, address, axil_rsp[side].b_resp));
+        b_done = 1'b1;
+      end
+      if (axil_req[side].aw_valid && axil_rsp[side].aw_ready) aw_done = 1'b1;
+      if (axil_req[side].w_valid && axil_rsp[side].w_ready) w_done = 1'b1;
+      @(negedge clk_i);
+      axil_req[side].aw_valid = !aw_done;
+      axil_req[side].w_valid = !w_done;
+      axil_req[side].b_ready = !b_done;
+      if (++cycle > RegTimeout) begin
+        tb_log::error($sformatf("link %0d: write 0x%03x not finished after %0d cycles", side, address, RegTimeout));
+        break;
+      end
+    end
+    axil_req[side].aw_valid = 1'b0;
+    axil_req[side].w_valid = 1'b0;
+    axil_req[side].b_ready = 1'b0;
+  endtask
+
+  task automatic reg_read(int side, logic [AxilAddrWidth-1:0] address, output logic [31:0] value, input bit now = 1'b0);
+    int unsigned cycle = 0;
+    bit ar_done = 1'b0;
+    bit r_done = 1'b0;
+    value = 'x;
+    if (!now) @(negedge clk_i);
+    axil_req[side].ar.addr = address;
+    axil_req[side].ar.prot = 3'b000;
+    axil_req[side].ar_valid = 1'b1;
+    axil_req[side].r_ready = 1'b1;
+    while (!r_done) begin
+      @(posedge clk_i);
+      if (axil_rsp[side].r_valid) begin
+        if (!ar_done) tb_log::error($sformatf("link %0d: read data before the read was taken", side));
+        tb_log::check(axil_rsp[side].r_resp == 2'b00,
+                      $sformatf("link %0d: read 0x%03x answered 0x%0x, expected OKAY", side, address, axil_rsp[side].r_resp));
+        value = axil_rsp[side].r_data;
+        r_done = 1'b1;
+      end
+      if (axil_req[side].ar_valid && axil_rsp[side].ar_ready) ar_done = 1'b1;
+      @(negedge clk_i);
+      axil_req[side].ar_valid = !ar_done;
+      axil_req[side].r_ready = !r_done;
+      if (++cycle > RegTimeout) begin
+        tb_log::error($sformatf("link %0d: read 0x%03x not finished after %0d cycles", side, address, RegTimeout));
+        break;
+      end
+    end
+    axil_req[side].ar_valid = 1'b0;
+    axil_req[side].r_ready = 1'b0;
+  endtask
+
+  task automatic expect_read(int side, logic [AxilAddrWidth-1:0] address, logic [31:0] expected, logic [31:0] mask,
+                             string what);
+    logic [31:0] value;
+    reg_read(side, address, value);
+    tb_log::check((value & mask) === (expected & mask),
+                  $sformatf("link %0d: %s reads 0x%08x, expected 0x%08x under mask 0x%08x", side, what, value, expected, mask));
+  endtask
+
+  task automatic read_counters(int side, output counters_t values);
+    for (int i = 0; i < NumCounters; i++) reg_read(side, RegCounterBase + AxilAddrWidth'(4 * i), values[i]);
+  endtask
+
+  // BRING-UP
+  // Both ends leave reset, take their settings and are enabled, and the test
+  // starts once both report Up. Channel faults start only then, so bring-up
+  // takes the same few round trips in every test.
+  task automatic bring_up();
+    logic [31:0] ids[Sides];
+    logic [31:0] value;
+    longint unsigned start;
+    bit both_up;
+
+    repeat (5) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_n = 1'b1;
+
+    // The first cycle after reset takes a read on each end.
+    fork
+      reg_read(0, RegId, ids[0], 1'b1);
+      reg_read(1, RegId, ids[1], 1'b1);
+    join
+    for (int side = 0; side < Sides; side++)
+      tb_log::check(ids[side] == LinkIdValue, $sformatf("link %0d: ID read in the first cycle after reset returned 0x%08x", side, ids[side]));
+
+    for (int side = 0; side < Sides; side++) begin
+      expect_read(side, RegVersion, LinkVersionValue, 32'hFFFF_FFFF, "VERSION");
+      expect_read(side, RegCtrl, 32'h0, 32'hFFFF_FFFF, "CTRL");
+      expect_read(side, RegStatus, 32'h0, 32'hFFFF_FFFF, "STATUS");
+      expect_read(side, RegMaxPayload, 32'd256, 32'hFFFF_FFFF, "MAX_PAYLOAD");
+      reg_write(side, RegMaxPayload, max_payload);
+      reg_write(side, RegAfcFrames, afc_frames);
+      reg_write(side, RegIntEnable, WatchedCauses);
+      expect_read(side, RegMaxPayload, max_payload, 32'h1FF, "MAX_PAYLOAD");
+      expect_read(side, RegAfcFrames, afc_frames, 32'h1F, "AFC_FRAMES");
+      expect_read(side, RegIntEnable, WatchedCauses, 32'hFF, "INT_ENABLE");
+    end
+
+    u_channel_down.ready_low_percent = ready_low_percent;
+    u_channel_up.ready_low_percent = ready_low_percent;
+    reg_write(0, RegCtrl, 32'h1);
+    reg_write(1, RegCtrl, 32'h1);
+
+    start = cycle;
+    do begin
+      both_up = 1'b1;
+      for (int side = 0; side < Sides; side++) begin
+        reg_read(side, RegStatus, value);
+        if (value[1:0] != LinkUp) both_up = 1'b0;
+      end
+      repeat (16) @(posedge clk_i);
+    end while (!both_up && cycle - start < UpTimeout);
+    tb_log::check(both_up, $sformatf("links not both Up %0d cycles after they were enabled", UpTimeout));
+
+    // A fresh session has numbers at 0 and the whole receive buffer as credit.
+    for (int side = 0; side < Sides; side++) begin
+      expect_read(side, RegIntCause, (32'h1 << CauseInit) | (32'h1 << CauseUp), 32'hFF, "INT_CAUSE after bring-up");
+      reg_write(side, RegIntCause, 32'hFF);
+      expect_read(side, RegIntCause, 32'h0, 32'hFF, "INT_CAUSE after it was cleared");
+      expect_read(side, RegSeq, 32'h0, 32'h00FF_FFFF, "SEQ after bring-up");
+      expect_read(side, RegCredit, {16'(BufWords), 16'(BufWords)}, 32'hFFFF_FFFF, "CREDIT after bring-up");
+      expect_read(side, RegPeer, BufWords, 32'hFFFF, "PEER");
+    end
+
+    if (errors_on) begin
+      u_channel_down.corrupt_ppm = 30;
+      u_channel_down.drop_ppm = 30;
+      u_channel_down.ctrl_flip_ppm = 10;
+      u_channel_down.symbol_ppm = 10;
+      u_channel_down.frame_one_in = 400;
+      u_channel_up.corrupt_ppm = 30;
+      u_channel_up.drop_ppm = 30;
+      u_channel_up.ctrl_flip_ppm = 10;
+      u_channel_up.symbol_ppm = 10;
+      u_channel_up.frame_one_in = 400;
+    end
+    up = 1'b1;
+    tb_log::info($sformatf("links up after %0d cycles, MAX_PAYLOAD %0d, AFC_FRAMES %0d, channel faults %s",
+                           cycle - start, max_payload, afc_frames, errors_on ? "on" : "off"));
+  endtask
+
+  // END OF TEST
+  // Once the last packets are delivered and acknowledged, the counters and
+  // sequence numbers follow from the packets that were carried.
+  task automatic finish_check();
+    logic [31:0] status[Sides];
+    logic [31:0] credit[Sides];
+    counters_t counters[Sides];
+    longint unsigned frames[Sides];
+    longint unsigned charges[Sides];
+    longint unsigned start = cycle;
+    bit quiet;
+
+    do begin
+      quiet = to_device.drained() && to_host.drained();
+      for (int side = 0; side < Sides; side++) begin
+        reg_read(side, RegStatus, status[side]);
+        reg_read(side, RegCredit, credit[side]);
+        if (status[side][23:8] != 16'h0 || credit[side][15:0] != 16'(BufWords)) quiet = 1'b0;
+      end
+      repeat (60) @(posedge clk_i);
+    end while (!quiet && cycle - start < DrainTimeout);
+    tb_log::check(quiet, $sformatf("links not idle %0d cycles after the test: %0d and %0d bytes still expected, STATUS 0x%08x and 0x%08x, CREDIT 0x%08x and 0x%08x",
+                                   DrainTimeout, to_device.expected.size(), to_host.expected.size(), status[0], status[1], credit[0], credit[1]));
+    up = 1'b0;
+
+    frames[0] = to_device.frames_expected;
+    frames[1] = to_host.frames_expected;
+    charges[0] = to_device.charges;
+    charges[1] = to_host.charges;
+    for (int side = 0; side < Sides; side++) read_counters(side, counters[side]);
+
+    for (int side = 0; side < Sides; side++) begin
+      int peer = 1 - side;
+      expect_read(side, RegStatus, 32'h0000_0002, errors_on ? 32'h00FF_FF73 : 32'h0FFF_FF73, "STATUS at the end");
+      expect_read(side, RegSeq, {8'h0, 8'(frames[peer]), 8'(frames[side]), 8'(frames[side])}, 32'h00FF_FFFF, "SEQ at the end");
+      expect_read(side, RegCredit, {16'(BufWords + charges[peer]), 16'(BufWords)}, 32'hFFFF_FFFF, "CREDIT at the end");
+      expect_read(side, RegIntCause, 32'h0, WatchedCauses, "INT_CAUSE at the end");
+
+      tb_log::check(counters[side][CntFramesSent] == 32'(frames[side]),
+                    $sformatf("link %0d: FRAMES_SENT %0d, expected %0d", side, counters[side][CntFramesSent], frames[side]));
+      tb_log::check(counters[peer][CntFramesReceived] == 32'(frames[side]),
+                    $sformatf("link %0d: FRAMES_RECEIVED %0d, expected %0d", peer, counters[peer][CntFramesReceived], frames[side]));
+      tb_log::check(counters[peer][CntNacsReceived] <= counters[side][CntNacsSent],
+                    $sformatf("link %0d: %0d NACs received of %0d sent", peer, counters[peer][CntNacsReceived], counters[side][CntNacsSent]));
+      tb_log::check(counters[side][CntAfcsSent] > 0 && counters[side][CntAfcsReceived] > 0,
+                    $sformatf("link %0d: %0d AFCs sent and %0d received", side, counters[side][CntAfcsSent], counters[side][CntAfcsReceived]));
+      for (int i = 0; i < NumCounters; i++) begin
+        bit must_be_zero = i inside {CntProtocolErrors, CntTxDiscards, CntRxDiscards}
+            || (!errors_on && i inside {CntFramesReplayed, CntReplays, CntCrcErrors, CntFrameErrors, CntSeqErrors,
+                                        CntDuplicates, CntCtrlErrors, CntNacsSent, CntNacsReceived});
+        if (must_be_zero)
+          tb_log::check(counters[side][i] == 32'h0,
+                        $sformatf("link %0d: counter 0x%03x reads %0d, expected 0", side, RegCounterBase + 4 * i, counters[side][i]));
+      end
+    end
+
+    // Every frame corrupted by a channel must have been seen and replayed.
+    if (errors_on) begin
+      check_recovery(0, u_channel_down.frames_corrupted, counters[0], counters[1]);
+      check_recovery(1, u_channel_up.frames_corrupted, counters[1], counters[0]);
+      tb_log::check(u_channel_down.frames_corrupted + u_channel_up.frames_corrupted > 0,
+                    "no data frame was corrupted in a test with channel faults");
+    end
+
+    tb_log::info($sformatf("link to device: %0d packets, %0d bytes, %0d frames, %0d replays, %0d CRC and %0d frame errors, %0d words dropped",
+                           to_device.packets_delivered, to_device.bytes_delivered, frames[0], counters[0][CntReplays],
+                           counters[1][CntCrcErrors], counters[1][CntFrameErrors], u_channel_down.words_dropped));
+    tb_log::info($sformatf("link to engine: %0d packets, %0d bytes, %0d frames, %0d replays, %0d CRC and %0d frame errors, %0d words dropped",
+                           to_host.packets_delivered, to_host.bytes_delivered, frames[1], counters[1][CntReplays],
+                           counters[0][CntCrcErrors], counters[0][CntFrameErrors], u_channel_up.words_dropped));
+  endtask
+
+  function automatic void check_recovery(int side, longint unsigned corrupted, counters_t sender, counters_t receiver);
+    longint unsigned seen = receiver[CntCrcErrors] + receiver[CntFrameErrors] + receiver[CntSeqErrors] + receiver[CntCtrlErrors];
+    if (corrupted == 0) return;
+    tb_log::check(sender[CntReplays] > 0 && sender[CntFramesReplayed] > 0,
+                  $sformatf("link %0d: %0d frames corrupted on the way out and %0d replays", side, corrupted, sender[CntReplays]));
+    tb_log::check(seen > 0, $sformatf("link %0d: %0d frames corrupted on the way in and no receive error counted", 1 - side, corrupted));
+  endfunction
+
+  // PORT ASSERTIONS
+  for (genvar side = 0; side < Sides; side++) begin : g_ports
+    logic [64:0] phy_word;
+    assign phy_word = {phy_tx_ctrl[side], phy_tx_data[side]};
+
+    a_reset_quiet :
+    assert property (@(posedge clk_i) !rst_n |-> !phy_tx_valid[side] && !irq[side] && !axil_rsp[side].aw_ready
+                     && !axil_rsp[side].w_ready && !axil_rsp[side].b_valid && !axil_rsp[side].ar_ready && !axil_rsp[side].r_valid)
+    else tb_log::error($sformatf("link %0d: a port is active in reset", side));
+
+    a_phy_held :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     phy_tx_valid[side] && !phy_tx_ready[side] |=> phy_tx_valid[side] && $stable(phy_word))
+    else tb_log::error($sformatf("link %0d: PHY word changed or withdrawn before it was taken", side));
+
+    a_outputs_known :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+                     !$isunknown({phy_tx_valid[side], irq[side], axil_rsp[side].b_valid, axil_rsp[side].r_valid}))
+    else tb_log::error($sformatf("link %0d: unknown valid or interrupt", side));
+  end
+
+  a_upper_reset_quiet :
+  assert property (@(posedge clk_i) !rst_n |-> !host_tx_ready_o && !host_rx_valid_o && !device_rx_ready_o && !device_tx_valid_o)
+  else tb_log::error("link: an upper stream is active in reset");
+
+  a_host_rx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   host_rx_valid_o && !host_rx_ready_i |=> host_rx_valid_o && $stable({host_rx_data_o, host_rx_keep_o, host_rx_last_o}))
+  else tb_log::error("link: beat to the engine changed or withdrawn before it was taken");
+
+  a_device_tx_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   device_tx_valid_o && !device_tx_ready_i |=> device_tx_valid_o
+                   && $stable({device_tx_data_o, device_tx_keep_o, device_tx_last_o}))
+  else tb_log::error("link: beat to the device model changed or withdrawn before it was taken");
+
+  a_upper_known :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   !$isunknown({host_tx_ready_o, host_rx_valid_o, device_rx_ready_o, device_tx_valid_o}))
+  else tb_log::error("link: unknown upper ready or valid");
+endmodule
