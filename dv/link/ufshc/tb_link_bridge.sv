@@ -36,6 +36,7 @@ module tb_link_bridge #(
   localparam int unsigned BufWords = MoLinkDefaultCfg.BufWords;
   localparam int unsigned RegTimeout = 2000;
   localparam int unsigned UpTimeout = 40000;
+  localparam int unsigned AfcTimeout = 4 * Latency + 200;
   localparam int unsigned DrainTimeout = 60000;
   localparam logic [31:0] WatchedCauses = (32'h1 << CauseDown) | (32'h1 << CauseProtocol) | (32'h1 << CauseDiscard);
 
@@ -321,9 +322,20 @@ module tb_link_bridge #(
       end
       repeat (16) @(posedge clk_i);
     end while (!both_up && cycle - start < UpTimeout);
-    tb_log::check(both_up, $sformatf("links not both Up %0d cycles after they were enabled", UpTimeout));
+    if (!both_up) begin
+      tb_log::error($sformatf("links not both Up %0d cycles after they were enabled", UpTimeout));
+      $fatal(1, "link bring-up failed");
+    end
 
     // A fresh session has numbers at 0 and the whole receive buffer as credit.
+    // The credit is known only once the AFC that the peer sent on going up has
+    // crossed the channel, so it is polled first.
+    start = cycle;
+    for (int side = 0; side < Sides; side++)
+      do begin
+        reg_read(side, RegCredit, value);
+        if (value[15:0] == 16'h0) repeat (8) @(posedge clk_i);
+      end while (value[15:0] == 16'h0 && cycle - start < AfcTimeout);
     for (int side = 0; side < Sides; side++) begin
       expect_read(side, RegIntCause, (32'h1 << CauseInit) | (32'h1 << CauseUp), 32'hFF, "INT_CAUSE after bring-up");
       reg_write(side, RegIntCause, 32'hFF);
@@ -346,8 +358,8 @@ module tb_link_bridge #(
       u_channel_up.frame_one_in = 400;
     end
     up = 1'b1;
-    tb_log::info($sformatf("links up after %0d cycles, MAX_PAYLOAD %0d, AFC_FRAMES %0d, channel faults %s",
-                           cycle - start, max_payload, afc_frames, errors_on ? "on" : "off"));
+    tb_log::info($sformatf("links up at cycle %0d, MAX_PAYLOAD %0d, AFC_FRAMES %0d, channel faults %s",
+                           cycle, max_payload, afc_frames, errors_on ? "on" : "off"));
   endtask
 
   // END OF TEST
