@@ -243,3 +243,15 @@ gate-test:
 MUTANT_SIM_FLAGS := --timescale 1ns/1ps --error-exit 1
 MUTANT_TOP_SIM = poppy sim -f $(TB_FILELIST) --top $(TB_TOP) $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_UNIT_SIM = poppy sim -f dv/unit/{bench}/tb_{bench}.f --top tb_{bench} $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+
+# ENGINE OVER THE LINK
+# The link test list of the engine's bench in Poppy: make link-ufshc-sim
+LINK_UFSHC_POPPY = poppy sim $(LINK_UFSHC_SOURCES) --top $(TB_TOP) $(POPPY_FLAGS) --seed {seed} {plusargs}
+
+.PHONY: link-ufshc-sim
+
+link-ufshc-sim: sim-prepare
+	@[ -f $(LINK_RTL_DIR)/mo_link.sv ] || { echo "error: no link sources in $(LINK_RTL_DIR)"; exit 1; }
+	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --logdir $(BUILD)/logs \
+	  --known $(LINK_UFSHC_KNOWN) $(if $(ONLY),--only $(ONLY)) --first 'poppy-link-ufshc/rw_random' \
+	  --suite poppy-link-ufshc $(LINK_UFSHC_TESTLIST) 0 '$(LINK_UFSHC_POPPY)'
