@@ -157,29 +157,40 @@ module tb_link_channel
 
   // DELAY LINE
   initial begin
-    int unsigned seed = 1;
+    automatic int unsigned seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     rng = new(seed, 1000 + Stream);
+    words_in = 0;
+    words_out = 0;
+    words_dropped = 0;
+    words_corrupted = 0;
+    ctrl_flips = 0;
+    symbol_errors = 0;
+    frames_seen = 0;
+    frames_corrupted = 0;
+    one_shots_done = 0;
+    frame_marked = 1'b0;
   end
+
+  // Outputs change at the falling edge, so that every simulator samples them
+  // a whole cycle after they were decided.
+  tb_phy_word_t next_out;
+  bit           next_out_valid;
+  bit           next_ready;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_ready_o  <= 1'b0;
-      out_valid_o <= 1'b0;
-      out_data_o  <= '0;
-      out_ctrl_o  <= 1'b0;
-      out_err_o   <= 1'b0;
       for (int i = 0; i < Depth; i++) ring_valid[i] = 1'b0;
       slot = 0;
       in_frame = 1'b0;
+      next_out_valid = 1'b0;
+      next_ready = 1'b0;
     end else begin
       tb_phy_word_t word;
       bit dropped;
 
-      out_valid_o <= ring_valid[slot];
-      out_data_o  <= ring[slot].data;
-      out_ctrl_o  <= ring[slot].ctrl;
-      out_err_o   <= ring[slot].err;
+      next_out = ring[slot];
+      next_out_valid = ring_valid[slot];
       if (ring_valid[slot]) words_out++;
 
       ring_valid[slot] = 1'b0;
@@ -191,7 +202,23 @@ module tb_link_channel
       end
       slot = slot + 1 == Depth ? 0 : slot + 1;
 
-      in_ready_o <= !rng.chance(ready_low_percent);
+      next_ready = !rng.chance(ready_low_percent);
+    end
+  end
+
+  always @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_ready_o  <= 1'b0;
+      out_valid_o <= 1'b0;
+      out_data_o  <= '0;
+      out_ctrl_o  <= 1'b0;
+      out_err_o   <= 1'b0;
+    end else begin
+      in_ready_o  <= next_ready;
+      out_valid_o <= next_out_valid;
+      out_data_o  <= next_out.data;
+      out_ctrl_o  <= next_out.ctrl;
+      out_err_o   <= next_out.err;
     end
   end
 

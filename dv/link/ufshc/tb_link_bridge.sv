@@ -426,12 +426,10 @@ module tb_link_bridge #(
                     "no data frame was corrupted in a test with channel faults");
     end
 
-    tb_log::info($sformatf("link to device: %0d packets, %0d bytes, %0d frames, %0d replays, %0d CRC and %0d frame errors, %0d words dropped",
-                           to_device.packets_delivered, to_device.bytes_delivered, frames[0], counters[0][CntReplays],
-                           counters[1][CntCrcErrors], counters[1][CntFrameErrors], u_channel_down.words_dropped));
-    tb_log::info($sformatf("link to engine: %0d packets, %0d bytes, %0d frames, %0d replays, %0d CRC and %0d frame errors, %0d words dropped",
-                           to_host.packets_delivered, to_host.bytes_delivered, frames[1], counters[1][CntReplays],
-                           counters[0][CntCrcErrors], counters[0][CntFrameErrors], u_channel_up.words_dropped));
+    report(to_device, u_channel_down.words_in, u_channel_down.frames_corrupted, u_channel_down.words_corrupted,
+           u_channel_down.words_dropped, u_channel_down.ctrl_flips + u_channel_down.symbol_errors, counters[0], counters[1]);
+    report(to_host, u_channel_up.words_in, u_channel_up.frames_corrupted, u_channel_up.words_corrupted,
+           u_channel_up.words_dropped, u_channel_up.ctrl_flips + u_channel_up.symbol_errors, counters[1], counters[0]);
   endtask
 
   function automatic void check_recovery(int side, longint unsigned corrupted, counters_t sender, counters_t receiver);
@@ -440,6 +438,18 @@ module tb_link_bridge #(
     tb_log::check(sender[CntReplays] > 0 && sender[CntFramesReplayed] > 0,
                   $sformatf("link %0d: %0d frames corrupted on the way out and %0d replays", side, corrupted, sender[CntReplays]));
     tb_log::check(seen > 0, $sformatf("link %0d: %0d frames corrupted on the way in and no receive error counted", 1 - side, corrupted));
+  endfunction
+
+  function automatic void report(tb_link_score score, longint unsigned words, longint unsigned frames_corrupted,
+                                 longint unsigned words_corrupted, longint unsigned dropped, longint unsigned flagged,
+                                 counters_t sender, counters_t receiver);
+    tb_log::info($sformatf("%s: %0d packets, %0d bytes, %0d frames in %0d words", score.name, score.packets_delivered,
+                           score.bytes_delivered, score.frames_expected, words));
+    tb_log::info($sformatf("%s: channel corrupted %0d frames and %0d words, dropped %0d, flagged or flipped %0d",
+                           score.name, frames_corrupted, words_corrupted, dropped, flagged));
+    tb_log::info($sformatf("%s: %0d replays of %0d frames, %0d NACs, %0d CRC, %0d frame, %0d sequence and %0d control errors, %0d duplicates",
+                           score.name, sender[CntReplays], sender[CntFramesReplayed], receiver[CntNacsSent], receiver[CntCrcErrors],
+                           receiver[CntFrameErrors], receiver[CntSeqErrors], receiver[CntCtrlErrors], receiver[CntDuplicates]));
   endfunction
 
   // PORT ASSERTIONS
