@@ -47,6 +47,21 @@ SIM_SUITES = $(foreach b,$(UNIT_BENCHES),--suite poppy-unit-$(b) dv/unit/$(b)/te
 sim-prepare:
 	@mkdir -p $(SIM_CACHE)
 
+# The link benches run in Poppy as well, in four states, from the same sources
+# and test lists as their Verilator builds.
+LINK_SIM_SUITES = --suite poppy-link-pair $(LINK_PAIR_LIST) 0 \
+  'poppy sim $(LINK_PAIR_SOURCES) --top tb_link_pair $(POPPY_FLAGS) --seed {seed} {plusargs}'
+
+.PHONY: link-test-sim link-run-sim
+
+link-test-sim: $(BUILD)/.dir sim-prepare
+	@$(LINK_RUNNER) $(LINK_SIM_SUITES)
+
+# One link pair test in Poppy: make link-run-sim TEST=name SEED=n PLUSARGS='+A=1'
+link-run-sim: sim-prepare
+	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
+	poppy sim $(LINK_PAIR_SOURCES) --top tb_link_pair $(POPPY_FLAGS) --seed $(SEED) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
+
 # One test in Poppy: make run-sim TEST=name SEED=n PLUSARGS='+A=1'
 run-sim:
 	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
@@ -254,3 +269,23 @@ gate-test:
 MUTANT_SIM_FLAGS := --timescale 1ns/1ps --error-exit 1
 MUTANT_TOP_SIM = poppy sim -f $(TB_FILELIST) --top $(TB_TOP) $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_UNIT_SIM = poppy sim -f dv/unit/{bench}/tb_{bench}.f --top tb_{bench} $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+
+# LINK PEER BENCH IN THE SECOND SIMULATOR
+# dv/link/peer.mk adds this suite to the link tests when it is defined.
+LINK_PEER_SIM_SUITE = --suite poppy-link-peer $(LINK_PEER_LIST) 0 \
+  'poppy sim -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_DIR)/tb_link_pkg.sv \
+  $(LINK_TB_DIR)/tb_link_peer.sv --top tb_link_peer $(POPPY_FLAGS) --seed {seed} {plusargs}'
+
+link-build-peer: sim-prepare
+
+# ENGINE OVER THE LINK
+# The link test list of the engine's bench in Poppy: make link-ufshc-sim
+LINK_UFSHC_POPPY = poppy sim $(LINK_UFSHC_SOURCES) --top $(TB_TOP) $(POPPY_FLAGS) --seed {seed} {plusargs}
+
+.PHONY: link-ufshc-sim
+
+link-ufshc-sim: sim-prepare
+	@[ -f $(LINK_RTL_DIR)/mo_link.sv ] || { echo "error: no link sources in $(LINK_RTL_DIR)"; exit 1; }
+	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --logdir $(BUILD)/logs \
+	  --known $(LINK_UFSHC_KNOWN) $(if $(ONLY),--only $(ONLY)) --first 'poppy-link-ufshc/rw_random' \
+	  --suite poppy-link-ufshc $(LINK_UFSHC_TESTLIST) 0 '$(LINK_UFSHC_POPPY)'

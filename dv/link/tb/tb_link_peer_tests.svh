@@ -1,0 +1,1310 @@
+// HELPERS
+function automatic int plusarg_int(string name, int fallback);
+  int value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+task automatic wait_for(ref int counter, input int target, input int limit, input string what);
+  int waited = 0;
+  while (counter < target && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  check(counter >= target, $sformatf("%s: %0d of %0d after %0d cycles", what, counter, target, limit
+        ));
+endtask
+
+task automatic cause_expect(bit [7:0] bits, string what);
+  bit [31:0] value;
+  reg_read(RegIntCause, value);
+  check((value[7:0] & bits) == bits, $sformatf(
+        "%s: INT_CAUSE 0x%02x lacks 0x%02x", what, value[7:0], bits));
+endtask
+
+task automatic start_link(int replay_timer = 1024, int nac_timer = 512, int afc_refresh = 2048,
+                          int max_payload = 256, int replay_limit = 4, bit auto_restart = 1'b0);
+  phy_tx_stall_percent = plusarg_int("TXSTALL", 0);
+  rx_gap_percent = plusarg_int("RXGAP", 0);
+  up_tx_gap_percent = plusarg_int("UPGAP", 0);
+  dut_reset();
+  set_timers(.replay_timer(replay_timer), .nac_timer(nac_timer), .afc_refresh(afc_refresh),
+             .max_payload(max_payload), .replay_limit(replay_limit));
+  bring_up(auto_restart);
+endtask
+
+task automatic traffic(int to_peer, int to_dut, int min_bytes, int max_bytes);
+  for (int i = 0; i < to_peer; i++) dut_send(rand_range(min_bytes, max_bytes));
+  for (int i = 0; i < to_dut; i++) peer_queue_packet(rand_range(min_bytes, max_bytes));
+endtask
+
+// Counters of a clean run, both ways
+task automatic clean_counters();
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntSeqErrors, 0, "SEQ_ERRORS");
+  counter_expect(CntCtrlErrors, 0, "CTRL_ERRORS");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  counter_expect(CntRxDiscards, 0, "RX_DISCARDS");
+  counter_expect(CntTxDiscards, 0, "TX_DISCARDS");
+endtask
+
+task automatic finish_checks();
+  bit [31:0] value;
+  drain();
+  wait_cycles(300);
+  reg_expect(RegStatus, 32'h0000_0002, 32'h00FF_FF03, "STATUS when drained");
+  check_tx_counters();
+
+  // Credit and numbers once both ways are idle
+  check(dut_last_limit == ((BufWords + peer_charged) & 16'hFFFF), $sformatf(
+        "last AFC limit %0d, expected the buffer plus %0d words taken", dut_last_limit, peer_charged
+        ));
+  reg_read(RegCredit, value);
+  check(value[31:16] == ((BufWords + peer_charged) & 16'hFFFF), $sformatf(
+        "CREDIT limit advertised %0d", value[31:16]));
+  check(value[15:0] == credit_diff(driven_limit, dut_charged), $sformatf(
+        "CREDIT peer credit left %0d, expected %0d",
+        value[15:0],
+        credit_diff(
+            driven_limit, dut_charged
+        )
+        ));
+  reg_read(RegSeq, value);
+  check(value[7:0] == dut_next_new && value[15:8] == dut_next_new && value[23:16] == peer_oldest,
+        $sformatf(
+        "SEQ 0x%06x, expected next and oldest %0d, expected receive %0d",
+        value[23:0],
+        dut_next_new,
+        peer_oldest
+        ));
+  if (dut_sessions == 1) begin
+    counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
+    counter_expect(CntNacsReceived, driven_good[KindNac], "NACS_RECEIVED");
+  end
+  counter_expect(CntFramesReceived, peer_frames_sent_total(), "FRAMES_RECEIVED");
+endtask
+
+function automatic int peer_frames_sent_total();
+  return peer_frames_sent;
+endfunction
+
+function automatic string seq_text();
+  string text = "";
+  foreach (seq_log[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", seq_log[i])};
+  return text;
+endfunction
+
+// A whole frame of random bytes, outside the peer's own numbering
+function automatic void push_loose_frame(int seq, int count, bit first, bit last);
+  tb_link_peer_frame frame = new;
+  frame.seq   = seq;
+  frame.count = count;
+  frame.first = first;
+  frame.last  = last;
+  for (int w = 0; w < frame.words(); w++) begin
+    bit [63:0] word = {rand_u32(), rand_u32()};
+    for (int b = 0; b < 8; b++) if (8 * w + b >= count) word[8*b+:8] = 8'h00;
+    frame.payload.push_back(word);
+  end
+  push_frame(frame);
+endfunction
+
+// BRING-UP
+task automatic test_bringup_basic();
+  bit [31:0] value;
+  peer_auto = 1'b0;
+  dut_reset();
+  reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID");
+  reg_expect(RegVersion, 32'h0001_0000, '1, "VERSION");
+  state_expect(LinkDown, 0, "after reset");
+  reg_write(RegIntEnable, 32'hFF);
+
+  // Frames in Down are dropped and counted, and no packet is taken from the upper side.
+  push_loose_frame(0, 40, 1'b1, 1'b1);
+  dut_send(64);
+  wait_cycles(link_latency + 40);
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS after a frame in Down");
+  check(dut_tx_expect.size() == 0, "upper packet taken while Down");
+  check(seen_inits == 0 && seen_afcs == 0, "block sent a word while Down");
+  enable();
+
+  // INIT with the flag clear goes out at once
+  wait_for(seen_inits, 1, 40, "first INIT");
+  check(seen_inits_heard == 0, "first INIT has the heard flag set");
+  state_expect(LinkInit, -1, "after enable");
+  check(irq, "no interrupt for INIT");
+
+  // Frames and NACs in Init are dropped.
+  push_loose_frame(0, 40, 1'b1, 1'b1);
+  push_word(make_nac(0), 1'b1);
+  wait_cycles(link_latency + 40);
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS after a frame in Init");
+  check(dut_tx_expect.size() == 0, "upper packet taken in Init");
+  check(seen_nacs == 0, "NAC for a frame in Init");
+
+  // An AFC before the peer is heard takes nothing up
+  push_word(make_afc(8'hFF, 600), 1'b1);
+  wait_cycles(100);
+  state_expect(LinkInit, -1, "after an early AFC");
+  check(seen_afcs == 0, "block sent AFC before hearing the peer");
+
+  // Hearing the peer sends INIT with the flag at once
+  push_word(make_init(700, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  state_expect(LinkInit, -1, "after hearing the peer");
+  reg_expect(RegPeer, 700, 32'hFFFF, "PEER");
+
+  // The flagged INIT takes the link up with an AFC
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  check(dut_last_ack == 8'hFF && dut_last_limit == BufWords, $sformatf(
+        "AFC on going up carries %0d and %0d", dut_last_ack, dut_last_limit));
+  state_expect(LinkUp, -1, "after the flagged INIT");
+  cause_expect(8'h03, "bring-up");
+
+  // No data frame before an AFC of the session
+  wait_cycles(400);
+  check(seen_new_frames == 0, "block sent a frame before receiving an AFC of the session");
+  reg_expect(RegStatus, 32'h0001_0002, 32'h00FF_FF03, "STATUS with one frame waiting");
+
+  push_word(make_afc(8'hFF, 600), 1'b1);
+  wait_for(seen_new_frames, 1, link_latency + 60, "first frame after the AFC");
+  wait_cycles(20);
+  reg_expect(RegCredit, 32'h0200_0000 | (600 - 8), '1, "CREDIT");
+  reg_expect(RegSeq, 32'h0000_0001, 32'h00FF_FFFF, "SEQ with frame 0 unacknowledged");
+  reg_expect(RegStatus, 32'h0001_0102, 32'h00FF_FF03, "STATUS with frame 0 unacknowledged");
+
+  push_word(make_afc(0, 600), 1'b1);
+  wait_cycles(link_latency + 20);
+  reg_expect(RegSeq, 32'h0000_0101, 32'h00FF_FFFF, "SEQ with frame 0 acknowledged");
+  reg_expect(RegStatus, 32'h0000_0002, 32'h00FF_FF03, "STATUS with nothing unacknowledged");
+  check(dut_tx_expect.size() == 0, "packet not carried");
+  check_tx_counters();
+  counter_expect(CntAfcsReceived, 3, "AFCS_RECEIVED");
+  counter_expect(CntAfcsSent, 1, "AFCS_SENT");
+  counter_expect(CntFramesSent, 1, "FRAMES_SENT");
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS");
+  counter_expect(CntFramesReceived, 0, "FRAMES_RECEIVED");
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntTxDiscards, 0, "TX_DISCARDS");
+endtask
+
+// An INIT that reaches the block before its first INIT has left does not count.
+task automatic test_bringup_stale_init();
+  peer_auto = 1'b0;
+  dut_reset();
+  phy_tx_hold = 1'b1;
+  enable();
+  wait_cycles(4);
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_cycles(link_latency + 40);
+  state_expect(LinkInit, -1, "stale INIT");
+  check(seen_inits == 0, "INIT left with ready low");
+  phy_tx_hold = 1'b0;
+  wait_for(seen_inits, 1, 20, "first INIT");
+  wait_cycles(200);
+  check(seen_inits_heard == 0, "stale INIT made the peer heard");
+
+  // An AFC cannot bring an end up that has not heard the peer
+  push_word(make_afc(8'hFF, BufWords), 1'b1);
+  wait_cycles(link_latency + 40);
+  state_expect(LinkInit, -1, "AFC before the peer is heard");
+  check(seen_afcs == 0, "AFC sent in Init");
+
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  state_expect(LinkUp, -1, "after the handshake");
+endtask
+
+// INITs lost both ways, recovered by INIT_TIMER on both ends
+task automatic test_bringup_init_lost();
+  dut_reset();
+  set_timers(.init_timer(300));
+  peer_init_period = 450;
+  lose_next(KindInit);  // first INIT of the block
+  fault_next(KindInit, FaultDrop);  // first INIT of the peer
+  peer_start();
+  enable();
+  wait_for(seen_inits, 2, 400, "INIT resent");
+  wait_state(LinkUp, 4000, "bring-up with INITs lost");
+  wait_cycles(200);
+  check(peer_state == PeerUp, "peer not up");
+
+  // A flagged INIT of the peer lost as well
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 2000, "disable");
+  state_expect(LinkDown, 1, "disable");
+  peer_auto = 1'b1;
+  peer_start();
+  fault_next(KindInit, FaultDrop, 1);
+  enable();
+  wait_state(LinkUp, 6000, "bring-up with a flagged INIT lost");
+  traffic(8, 8, 1, 600);
+  finish_checks();
+endtask
+
+// The ends leave reset far apart, each way round.
+task automatic test_bringup_staggered();
+  // Peer first: its INITs are lost while the block is in reset
+  @(negedge clk);
+  dut_reset_n = 1'b0;
+  peer_init_period = 700;
+  peer_start();
+  wait_cycles(3000);
+  dut_reset();
+  set_timers(.init_timer(500));
+  enable();
+  wait_state(LinkUp, 3000, "peer first");
+  traffic(4, 4, 1, 300);
+  drain();
+
+  // Block first: it sends INIT every INIT_TIMER until the peer starts
+  peer_auto = 1'b0;
+  dut_reset();
+  set_timers(.init_timer(500));
+  enable();
+  wait_cycles(2400);
+  check(seen_inits >= 4 && seen_inits <= 6, $sformatf(
+        "%0d INITs in 2400 cycles with INIT_TIMER 500", seen_inits));
+  check(seen_inits_heard == 0, "heard flag without a peer");
+
+  // The block goes up on the flagged INIT and sends AFC at once, so the peer
+  // does not wait for a refresh.
+  peer_auto = 1'b1;
+  peer_start();
+  wait_for(seen_afcs, 1, 400, "AFC on going up");
+  wait_state(LinkUp, 400, "block first");
+  traffic(4, 4, 1, 300);
+  drain();
+
+  // Peer loses the AFC of going up and is answered on its next flagged INIT.
+  peer_auto = 1'b1;
+  dut_reset();
+  set_timers(.init_timer(500));
+  peer_init_period = 300;
+  lose_next(KindAfc);
+  lose_next(KindInit, 1);
+  peer_start();
+  enable();
+  wait_state(LinkUp, 3000, "AFC of going up lost");
+  wait_for(seen_afcs, 2, 1000, "AFC answering the flagged INIT");
+  check(peer_state == PeerUp, "peer not up after its flagged INIT");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// LOST ACKNOWLEDGMENTS
+// AFC lost with a frame unacknowledged, recovered by the replay timer
+task automatic test_afc_lost_replay();
+  longint unsigned sent_at;
+  peer_afc_refresh = 1_000_000;
+  start_link(.replay_timer(600));
+  fault_next(KindAfc, FaultDrop);
+  dut_send(100);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_for(seen_replays, 1, 800, "replay on the replay timer");
+  check(cycle - sent_at >= 600 - 4 && cycle - sent_at <= 600 + 80, $sformatf(
+        "replay %0d cycles after the frame, REPLAY_TIMER 600", cycle - sent_at));
+  wait_cycles(200);
+  check(peer_duplicates == 1, $sformatf("peer saw %0d duplicates", peer_duplicates));
+  reg_expect(RegStatus, 32'h0000_0002, 32'h0000_FF03, "STATUS after the replay");
+  counter_expect(CntReplays, 1, "REPLAYS");
+  counter_expect(CntFramesReplayed, 1, "FRAMES_REPLAYED");
+  cause_expect(8'h20, "replay");
+  finish_checks();
+  clean_counters();
+endtask
+
+// Credit-raising AFC lost with nothing unacknowledged, recovered by the refresh
+task automatic test_afc_lost_credit();
+  int sent;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 24;  // three small frames
+  peer_afc_refresh = 1500;
+  start_link();
+  for (int i = 0; i < 10; i++) dut_send(64);
+  wait_cycles(1000);
+  check(seen_new_frames == 3, $sformatf("%0d frames sent with credit for 3", seen_new_frames));
+  reg_expect(RegCredit, 32'h0, 32'h0000_FFFF, "CREDIT with no credit left");
+  sent = seen_new_frames;
+
+  // The AFC that raises the credit is lost; the refresh carries it.
+  peer_limit_value = 80;
+  fault_next(KindAfc, FaultDrop);
+  peer_send_afc();
+  wait_cycles(600);
+  check(seen_new_frames == sent, "frames sent on a lost AFC");
+  wait_for(seen_new_frames, 10, 2000, "frames after the refresh");
+  peer_limit_hold = 1'b0;
+  finish_checks();
+endtask
+
+// The block's own AFC lost while the peer waits for credit, recovered by AFC_REFRESH
+task automatic test_afc_lost_refresh();
+  int afcs;
+  longint unsigned last_afc;
+  start_link(.afc_refresh(700));
+  peer_afc_refresh = 1_000_000;
+  up_rx_hold = 1'b1;
+  for (int i = 0; i < 24; i++) peer_queue_packet(256);
+  wait_cycles(3000);
+  check(peer_frames_sent == 16, $sformatf(
+        "peer sent %0d frames into a 512-word buffer", peer_frames_sent));
+  check(peer_sent_count == 0, "frames in the buffer not acknowledged");
+
+  // Every AFC that raises the limit while the buffer drains is lost.
+  lose_afcs  = 1'b1;
+  up_rx_hold = 1'b0;
+  wait_cycles(800);
+  check(peer_frames_sent == 16, "peer sent with no AFC taken");
+  lose_afcs = 1'b0;
+  afcs = seen_afcs;
+  last_afc = dut_last_afc_cycle;
+  wait_for(seen_afcs, afcs + 1, 800, "AFC refresh");
+  check(cycle - last_afc >= 700 - 2 && cycle - last_afc <= 700 + 10, $sformatf(
+        "AFC refresh %0d cycles after the last AFC, AFC_REFRESH 700", cycle - last_afc));
+  drain();
+  wait_cycles(100);
+  check(dut_last_limit == ((BufWords + 32 * 24) & 16'hFFFF), $sformatf(
+        "final credit limit %0d", dut_last_limit));
+  reg_expect(RegCredit, (BufWords + 32 * 24) << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  finish_checks();
+  clean_counters();
+endtask
+
+// Duplicates after a lost AFC are answered with AFC.
+task automatic test_afc_lost_duplicates();
+  int afcs;
+  start_link(.afc_refresh(60000));
+  peer_replay_period = 800;
+  lose_next(KindAfc);
+  peer_queue_packet(200);
+  afcs = seen_afcs;
+  wait_cycles(1200);
+  check(peer_sent_count == 0, "duplicate not answered");
+  counter_expect(CntDuplicates, 1, "DUPLICATES");
+  counter_expect(CntFramesReceived, 1, "FRAMES_RECEIVED");
+  check(seen_afcs == afcs + 2, $sformatf(
+        "%0d AFCs for one frame and one duplicate", seen_afcs - afcs));
+  check(up_rx_packets == 1, "packet not delivered once");
+  finish_checks();
+endtask
+
+// LOST NAC
+// NAC lost, resent by NAC_TIMER
+task automatic test_nac_lost();
+  int nacs;
+  start_link(.nac_timer(400));
+  peer_replay_enable = 1'b0;
+  fault_next(KindPayload, FaultFlip, 3, 17);
+  lose_next(KindNac);
+  peer_queue_packet(256);
+  wait_for(seen_nacs, 2, 1000, "NAC resent");
+  wait_cycles(200);
+  check(seen_nacs == 2, $sformatf("%0d NACs", seen_nacs));
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+  counter_expect(CntNacsSent, 2, "NACS_SENT");
+  check(up_rx_packets == 1, "packet not delivered after the NAC");
+  finish_checks();
+endtask
+
+// NAC to the block lost, recovered by its replay timer
+task automatic test_nac_lost_replay();
+  longint unsigned sent_at;
+  start_link(.replay_timer(700));
+  peer_nac_period  = 1_000_000;
+  peer_afc_refresh = 1_000_000;
+  lose_next(KindPayload);
+  fault_next(KindNac, FaultDrop);
+  dut_send(256);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_for(seen_replays, 1, 1000, "replay");
+  check(cycle - sent_at >= 700 - 4 && cycle - sent_at <= 700 + 80, $sformatf(
+        "replay %0d cycles after the frame, REPLAY_TIMER 700", cycle - sent_at));
+  counter_expect(CntNacsReceived, 0, "NACS_RECEIVED");
+  finish_checks();
+endtask
+
+// CORRUPTED WORDS
+// Bad control words are dropped with no NAC, no replay and no link down.
+task automatic test_corrupt_ctrl();
+  bit busy = plusarg_int("BUSY", 0);
+  int nacs;
+  start_link();
+  if (busy) begin
+    traffic(30, 30, 1, 2000);
+    wait_cycles(500);
+  end else begin
+    traffic(2, 2, 1, 100);
+    drain();
+  end
+  nacs = seen_nacs;
+  fault_next(KindAfc, FaultFlip, 0, 50);
+  peer_send_afc();
+  wait_cycles(100);
+  fault_next(KindNac, FaultFlip, 0, 49);
+  push_word(make_nac(dut_next_new), 1'b1);
+  wait_cycles(100);
+  fault_next(KindInit, FaultFlip, 0, 39);
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_cycles(100);
+  push_word({8'h55, 56'h0}, 1'b1);
+  wait_cycles(100);
+  fault_next(KindAfc, FaultSymbol);
+  peer_send_afc();
+  wait_cycles(200);
+  state_expect(LinkUp, -1, "after bad control words");
+  counter_expect(CntCtrlErrors, 5, "CTRL_ERRORS");
+  cause_expect(8'h10, "bad control words");
+  drain();
+  wait_cycles(300);
+  check(seen_nacs == nacs, "NAC sent for a bad control word");
+  counter_expect(CntReplays, 0, "REPLAYS");
+  counter_expect(CntNacsSent, 0, "NACS_SENT");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  finish_checks();
+endtask
+
+// A corrupted start, payload or end word gives one CRC error, one NAC and a replay.
+task automatic test_corrupt_frame();
+  bit busy = plusarg_int("BUSY", 0);
+  int kinds[3] = '{KindStart, KindPayload, KindEnd};
+  int bits[3] = '{48, 33, 5};
+  start_link();
+  foreach (kinds[k]) begin
+    int nacs = seen_nacs;
+    if (busy) traffic(10, 10, 100, 3000);
+    fault_next(kinds[k], FaultFlip, busy ? 6 : 0, bits[k]);
+    peer_queue_packet(busy ? 1500 : 64);
+    drain();
+    wait_cycles(200);
+    check(seen_nacs == nacs + 1, $sformatf(
+          "%0d NACs for a corrupted %s word", seen_nacs - nacs, kind_name(kinds[k])));
+    counter_expect(CntCrcErrors, k + 1, "CRC_ERRORS");
+  end
+  state_expect(LinkUp, -1, "after corrupted frames");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntCtrlErrors, 0, "CTRL_ERRORS");
+  finish_checks();
+endtask
+
+// Symbol error flag on a frame word and on a control word
+task automatic test_symbol_error();
+  start_link();
+  fault_next(KindPayload, FaultSymbol, 2);
+  peer_queue_packet(128);
+  drain();
+  wait_cycles(200);
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+  counter_expect(CntNacsSent, 1, "NACS_SENT");
+  fault_next(KindEnd, FaultSymbol);
+  peer_queue_packet(16);
+  drain();
+  wait_cycles(200);
+  counter_expect(CntCrcErrors, 2, "CRC_ERRORS");
+  fault_next(KindNac, FaultSymbol);
+  push_word(make_nac(peer_expected), 1'b1);
+  fault_next(KindInit, FaultSymbol);
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_cycles(100);
+  counter_expect(CntCtrlErrors, 2, "CTRL_ERRORS");
+  state_expect(LinkUp, -1, "after symbol errors");
+  finish_checks();
+endtask
+
+// CREDIT
+// The block receives with its upper side stalled: the peer runs out of credit,
+// the advertised limit never moves back, and every AFC on the way keeps to it.
+task automatic test_credit_stalled();
+  start_link(.afc_refresh(150));
+  up_rx_stall_percent = 90;
+  for (int i = 0; i < 60; i++) peer_queue_packet(rand_range(1, 1200));
+  wait_cycles(4000);
+  up_rx_hold = 1'b1;
+  wait_cycles(3000);
+  check(credit_diff(peer_credit_limit, peer_charged) < 40 || peer_cursor >= peer_table.size(),
+        "peer not starved with the upper side held");
+  up_rx_hold = 1'b0;
+  up_rx_stall_percent = 0;
+  drain();
+  finish_checks();
+  clean_counters();
+endtask
+
+// The block sends under the peer's credit and resumes when it rises.
+task automatic test_credit_starvation();
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = BufWords;
+  start_link();
+  for (int i = 0; i < 40; i++) dut_send(rand_range(1, 700));
+  wait_cycles(3000);
+  check(credit_diff(driven_limit, dut_charged) < 32, "block stopped with credit left");
+  for (int step = 1; step <= 8; step++) begin
+    peer_limit_value = BufWords + 200 * step;
+    peer_send_afc();
+    wait_cycles(800);
+  end
+  peer_limit_value = BufWords + 200 * 8 + 4000;
+  peer_send_afc();
+  finish_checks();
+  clean_counters();
+endtask
+
+// SEQUENCE AND WINDOW
+task automatic test_seq_wrap();
+  bit [31:0] value;
+  start_link();
+  for (int i = 0; i < 300; i++) begin
+    dut_send(rand_range(1, 64));
+    peer_queue_packet(rand_range(1, 64));
+  end
+  finish_checks();
+  reg_read(RegSeq, value);
+  check(
+      value[7:0] == (300 & 8'hFF) && value[15:8] == (300 & 8'hFF) && value[23:16] == (300 & 8'hFF),
+      $sformatf("SEQ 0x%06x after 300 frames each way", value[23:0]));
+  clean_counters();
+endtask
+
+task automatic test_window_full();
+  start_link(.replay_timer(65535));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  peer_send_afc();
+  for (int i = 0; i < 70; i++) dut_send(8);
+  wait_cycles(3000);
+  check(seen_new_frames == 64, $sformatf("%0d frames sent, window is 64", seen_new_frames));
+  reg_expect(RegStatus, 32'h0040_4002, 32'h00FF_FF03, "STATUS with the window full");
+  push_word(make_afc(9, 4000), 1'b1);
+  wait_cycles(300);
+  check(seen_new_frames == 70, $sformatf("%0d frames after 10 were acknowledged", seen_new_frames));
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// PROTOCOL ERRORS
+task automatic test_protocol_error();
+  int kind = plusarg_int("KIND", 0);
+  int words;
+  bit [63:0] word;
+  start_link(.replay_timer(30000));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 2000;
+  peer_send_afc();
+  for (int i = 0; i < 6; i++) dut_send(40);
+  wait_for(seen_new_frames, 6, 500, "frames");
+  push_word(make_afc(2, 2000), 1'b1);  // frames 3 to 5 stay unacknowledged
+  wait_cycles(100);
+  reg_expect(RegSeq, 32'h0000_0306, 32'h0000_FFFF, "SEQ before the error");
+
+  // Accepted edges of the windows first
+  push_word(make_afc(2, 2000), 1'b1);
+  push_word(make_nac(6), 1'b1);
+  wait_cycles(100);
+  state_expect(LinkUp, -1, "window edges");
+  allow_loss = 1'b1;
+  case (kind)
+    0: word = make_afc(6, 2000);  // beyond the newest sent
+    1: word = make_afc(1, 2000);  // before the oldest less one
+    2: word = make_nac(7);  // beyond the next new frame
+    3: word = make_nac(2);  // before the oldest unacknowledged
+    default: word = make_afc(2, 1999);  // limit moves back
+  endcase
+  push_word(word, 1'b1);
+  wait_cycles(100);
+  state_expect(LinkDown, 4, "protocol error");
+  counter_expect(CntProtocolErrors, 1, "PROTOCOL_ERRORS");
+  counter_expect(CntTxDiscards, 3, "TX_DISCARDS");
+  cause_expect(8'hC4, "protocol error");
+
+  // Nothing leaves the block while Down, so pending words and timers are gone.
+  words = seen_words;
+  wait_cycles(3000);
+  check(seen_words == words, $sformatf("%0d words sent while Down", seen_words - words));
+  peer_afc_enable = 1'b1;
+  peer_limit_hold = 1'b0;
+
+  // Restart and carry traffic again
+  peer_start();
+  reg_write(RegCtrl, 32'h5);
+  wait_state(LinkUp, 5000, "restart");
+  allow_loss = 1'b0;
+  traffic(10, 10, 1, 500);
+  drain();
+  state_expect(LinkUp, 4, "after restart");
+  counter_expect(CntFramesSent, seen_new_frames, "FRAMES_SENT");
+endtask
+
+// REPLAY
+// No acknowledgment at all: REPLAY_LIMIT replays, then the link goes down.
+task automatic test_replay_limit();
+  int limit = plusarg_int("LIMIT", 1);
+  longint unsigned sent_at;
+  start_link(.replay_timer(300), .replay_limit(limit));
+  peer_afc_enable = 1'b0;
+  peer_nac_enable = 1'b0;
+  allow_loss = 1'b1;
+  dut_send(24);
+  wait_for(seen_new_frames, 1, 200, "frame");
+  sent_at = cycle;
+  wait_state(LinkDown, 300 * (limit + 3), "replay limit");
+  check(seen_replays == limit, $sformatf("%0d replays with REPLAY_LIMIT %0d", seen_replays, limit));
+  check(cycle - sent_at >= 300 * (limit + 1) - 4 && cycle - sent_at <= 300 * (limit + 1) + 100,
+        $sformatf("link down %0d cycles after the frame", cycle - sent_at));
+  state_expect(LinkDown, 3, "replay limit");
+  counter_expect(CntReplays, limit, "REPLAYS");
+  counter_expect(CntFramesReplayed, limit, "FRAMES_REPLAYED");
+  counter_expect(CntTxDiscards, 1, "TX_DISCARDS");
+endtask
+
+// One corrupted frame with the smallest allowed timers and a replay limit of 1 (64-cycle channel)
+task automatic test_replay_min_timers();
+  link_latency = 128;
+  peer_nac_period = 256;
+  peer_replay_period = 256;
+  start_link(.replay_timer(256), .nac_timer(256), .replay_limit(1));
+  for (int i = 0; i < 30; i++) dut_send(256);
+  for (int i = 0; i < 30; i++) peer_queue_packet(256);
+  lose_next(KindPayload, 100);
+  fault_next(KindPayload, FaultFlip, 100, 3);
+  finish_checks();
+  state_expect(LinkUp, 0, "one corrupted frame each way");
+  counter_expect(CntCrcErrors, 1, "CRC_ERRORS");
+endtask
+
+// A NAC during a replay restarts it from its own number, and one naming the
+// replay's own start is ignored.
+task automatic test_nac_during_replay();
+  int first_replayed;
+  start_link(.replay_timer(60000));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  peer_send_afc();
+  for (int i = 0; i < 10; i++) dut_send(256);
+  wait_for(seen_new_frames, 10, 1000, "frames");
+  wait_cycles(50);
+  seq_log.delete();
+  push_word(make_nac(2), 1'b1);
+  wait_for(seen_replayed_frames, 2, 500, "replay from 2");
+  push_word(make_nac(2), 1'b1);  // the replay's own start, ignored
+  push_word(make_nac(6), 1'b1);
+  wait_cycles(1000);
+  // Frame 4 is on the port when the NACs arrive.
+  check(seq_text() == "2 3 4 6 7 8 9", $sformatf(
+        "replayed frames %s, expected 2 3 4 6 7 8 9", seq_text()));
+  counter_expect(CntReplays, 2, "REPLAYS");
+  counter_expect(CntNacsReceived, 3, "NACS_RECEIVED");
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// A NAC naming the next new frame asks for nothing.
+task automatic test_nac_next_new();
+  start_link();
+  traffic(5, 0, 1, 100);
+  drain();
+  wait_cycles(100);
+  push_word(make_nac(5), 1'b1);
+  wait_cycles(300);
+  check(seen_replays == 0, "NAC of the next new frame started a replay");
+  counter_expect(CntNacsReceived, 1, "NACS_RECEIVED");
+  counter_expect(CntReplays, 0, "REPLAYS");
+  state_expect(LinkUp, 0, "after the NAC");
+  finish_checks();
+endtask
+
+// INIT WHILE UP
+task automatic test_init_while_up();
+  bit heard = plusarg_int("HEARD", 1);
+  int afcs;
+  start_link(.auto_restart(1'b1));
+  traffic(10, 10, 1, 1000);
+  if (heard) drain();
+  wait_cycles(300);
+  afcs = seen_afcs;
+  if (heard) begin
+    push_word(make_init(BufWords, 1'b1), 1'b1);
+    wait_for(seen_afcs, afcs + 1, link_latency + 60, "AFC answering INIT");
+    state_expect(LinkUp, 0, "INIT with the heard flag");
+  end else begin
+    allow_loss = 1'b1;
+    peer_start();  // the peer restarts and sends INIT with the flag clear
+    wait_for(dut_sessions, 2, 400, "block restarting its session");
+    wait_state(LinkUp, 5000, "bring-up after the peer restart");
+    state_expect(LinkUp, 2, "peer restart");
+    cause_expect(8'h07, "peer restart");
+    counter_range(CntRxDiscards, 0, 64, "RX_DISCARDS");
+  end
+  traffic(10, 10, 1, 1000);
+  drain();
+endtask
+
+// LINK DOWN WITH THE UPPER SIDE STALLED
+task automatic test_down_rx_stalled();
+  bit [31:0] discards;
+  start_link(.auto_restart(1'b1));
+  peer_max_payload = 64;
+  up_rx_beat_budget = 5 + 3;  // the first packet and three beats of the second
+  peer_new_frame_limit = 1 + 4;
+  peer_queue_packet(40);
+  peer_queue_packet(5 * 64);
+  wait_for(peer_frames_sent, 5, 1000, "frames to the block");
+  wait_cycles(300);
+  counter_expect(CntFramesReceived, 5, "FRAMES_RECEIVED");
+
+  allow_loss = 1'b1;
+  peer_new_frame_limit = 1_000_000;
+  peer_start();
+  wait_for(dut_sessions, 2, 400, "block restarting its session");
+  wait_cycles(100);
+  up_rx_beat_budget = -1;
+  wait_cycles(100);
+  check(up_rx_packets == 1 && up_rx_cut_packets == 1, $sformatf(
+        "%0d whole and %0d cut packets upstream", up_rx_packets, up_rx_cut_packets));
+  check(last_cut_bytes == 24 || last_cut_bytes == 32, $sformatf(
+        "cut packet carried %0d bytes", last_cut_bytes));
+  read_counter(CntRxDiscards, discards);
+  check(discards >= 3 && discards <= 4, $sformatf(
+        "RX_DISCARDS %0d for four committed frames of a cut packet", discards));
+
+  wait_state(LinkUp, 5000, "bring-up after the cut");
+  allow_loss = 1'b0;
+  for (int i = 0; i < 6; i++) peer_queue_packet(rand_range(1, 400));
+  drain();
+  check(up_rx_packets == 7, $sformatf("%0d whole packets upstream", up_rx_packets));
+endtask
+
+// RESETS
+task automatic test_reset_dut();
+  bit [31:0] value;
+  start_link();
+  traffic(40, 40, 1, 2000);
+  wait_cycles(3000);
+  allow_loss = 1'b1;
+  dut_reset_now();
+  reg_read_now(RegId, value);
+  check(value == 32'h4D4F_4C4B, $sformatf("ID in the first cycle after reset reads 0x%08x", value));
+  state_expect(LinkDown, 0, "after reset");
+  set_timers();
+  enable();
+  wait_state(LinkUp, 5000, "bring-up after the reset");
+  wait_cycles(200);
+  allow_loss = 1'b0;
+  traffic(10, 10, 1, 2000);
+  drain();
+  check(up_rx_packets + up_rx_lost >= 40, "packets missing upstream");
+  state_expect(LinkUp, 0, "after the reset");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+endtask
+
+task automatic test_reset_first_cycle();
+  bit [31:0] value;
+  dut_reset_n = 1'b0;
+  wait_cycles(3);
+  @(negedge clk);
+  dut_reset_n = 1'b1;
+  reg_write_now(RegAfcTimer, 32'd100);
+  reg_expect(RegAfcTimer, 100, 32'hFFFF, "AFC_TIMER written in the first cycle");
+  dut_reset();
+  reg_read_now(RegCtrl, value);
+  check(value == 0, "CTRL after reset");
+  reg_expect(RegAfcTimer, 64, '1, "AFC_TIMER reset value");
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD reset value");
+  reg_expect(RegAfcFrames, 4, '1, "AFC_FRAMES reset value");
+  reg_expect(RegAfcRefresh, 2048, '1, "AFC_REFRESH reset value");
+  reg_expect(RegNacTimer, 512, '1, "NAC_TIMER reset value");
+  reg_expect(RegReplayTimer, 1024, '1, "REPLAY_TIMER reset value");
+  reg_expect(RegInitTimer, 1024, '1, "INIT_TIMER reset value");
+  reg_expect(RegReplayLimit, 4, '1, "REPLAY_LIMIT reset value");
+  for (int i = 0; i < 16; i++) counter_expect(i, 0, $sformatf("counter %0d after reset", i));
+  bring_up();
+  traffic(4, 4, 1, 100);
+  finish_checks();
+endtask
+
+// UPPER SIDE STALLS
+task automatic test_rx_long_stalls();
+  start_link();
+  for (int i = 0; i < 50; i++) peer_queue_packet(rand_range(1, 3000));
+  for (int i = 0; i < 10; i++) begin
+    up_rx_hold = 1'b1;
+    wait_cycles(rand_range(2000, 6000));
+    up_rx_hold = 1'b0;
+    wait_cycles(rand_range(100, 800));
+  end
+  drain(400000);
+  check(seen_nacs == 0, "NAC with the peer inside its credit");
+  finish_checks();
+  clean_counters();
+endtask
+
+// PAYLOAD SIZES
+task automatic test_max_payload();
+  int max_payload = plusarg_int("MAX", 256);
+  start_link(.max_payload(max_payload));
+  peer_max_payload = max_payload;
+  for (int i = 0; i < 20; i++) begin
+    dut_send(rand_range(1, 3 * max_payload));
+    peer_queue_packet(rand_range(1, 3 * max_payload));
+  end
+  dut_send(max_payload);
+  dut_send(max_payload + 1);
+  finish_checks();
+  clean_counters();
+endtask
+
+task automatic test_packet_sizes();
+  start_link();
+  for (int i = 0; i < 40; i++) begin
+    dut_send(1);
+    peer_queue_packet(1);
+  end
+  for (int i = 0; i < 2; i++) begin
+    dut_send(32768);
+    peer_queue_packet(32768);
+  end
+  finish_checks();
+  clean_counters();
+endtask
+
+// FRAME ERRORS
+task automatic test_frame_error();
+  int kind = plusarg_int("KIND", 0);
+  int errors_expected;
+  bit [63:0] start;
+  bit [63:0] payload[$];
+  bit [31:0] value;
+  start_link();
+  traffic(2, 2, 1, 100);
+  drain();
+  wait_cycles(100);
+  for (int i = 0; i < 8; i++) payload.push_back({rand_u32(), rand_u32()});
+  start = make_start(peer_oldest, 64, 1'b1, 1'b1);
+  case (kind)
+    0: begin  // control word inside a frame, then a stray run
+      push_word(start, 1'b1);
+      push_word(payload[0], 1'b0);
+      push_word(make_afc((peer_expected - 1) & 8'hFF, peer_limit()), 1'b1);
+      push_word(payload[1], 1'b0);
+      push_word(make_end(start, payload), 1'b1);
+      errors_expected = 2;
+    end
+    1: begin  // start inside a frame
+      push_word(start, 1'b1);
+      push_word(payload[0], 1'b0);
+      errors_expected = 1;
+    end
+    2: begin  // stray data between frames
+      push_word(payload[0], 1'b0);
+      push_word(payload[1], 1'b0);
+      push_word(make_end(start, payload), 1'b1);
+      errors_expected = 1;
+    end
+    3: begin  // wrong length, short and long, with a good CRC
+      bit [63:0] short_payload[$] = payload[0:6];
+      bit [63:0] long_payload [$] = payload;
+      long_payload.push_back(64'h0);
+      push_word(start, 1'b1);
+      foreach (short_payload[i]) push_word(short_payload[i], 1'b0);
+      push_word(make_end(start, short_payload), 1'b1);
+      push_word(start, 1'b1);
+      foreach (long_payload[i]) push_word(long_payload[i], 1'b0);
+      push_word(make_end(start, long_payload), 1'b1);
+      errors_expected = 2;
+    end
+    4: begin  // no room
+      up_rx_hold = 1'b1;
+      peer_ignore_credit = 1'b1;
+      for (int i = 0; i < 17; i++) peer_queue_packet(256);
+      wait_for(peer_frames_sent, 2 + 17, 2000, "frames beyond the credit");
+      wait_for(seen_nacs, 1, 200, "NAC for no room");
+      up_rx_hold = 1'b0;
+      peer_ignore_credit = 1'b0;
+      errors_expected = 1;
+    end
+    default: begin  // good frame with an unexpected number
+      bit [63:0] ahead = make_start(peer_oldest + 1, 64, 1'b1, 1'b1);
+      push_word(ahead, 1'b1);
+      foreach (payload[i]) push_word(payload[i], 1'b0);
+      push_word(make_end(ahead, payload), 1'b1);
+      errors_expected = 0;
+    end
+  endcase
+  if (kind != 4) peer_queue_packet(64);
+  drain();
+  wait_cycles(300);
+  state_expect(LinkUp, 0, "after a frame error");
+  cause_expect(8'h08, "frame error");
+  if (kind == 4) counter_range(CntFrameErrors, 1, 3, "FRAME_ERRORS");
+  else counter_expect(CntFrameErrors, errors_expected, "FRAME_ERRORS");
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntSeqErrors, kind == 5 ? 1 : 0, "SEQ_ERRORS");
+  check(seen_nacs >= 1, "no NAC for a frame in error");
+  if (kind == 0) counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
+  finish_checks();
+endtask
+
+// ACKNOWLEDGMENT TIMING
+// One AFC per AFC_FRAMES commits when the timer and refresh are out of reach
+task automatic test_afc_frames();
+  dut_reset();
+  reg_write(RegAfcFrames, 3);
+  reg_write(RegAfcTimer, 16'hFFFF);
+  reg_write(RegAfcRefresh, 16'hFFFF);
+  peer_afc_refresh = 1_000_000;
+  bring_up();
+  wait_cycles(100);
+  afc_log.delete();
+  for (int i = 0; i < 9; i++) begin
+    peer_queue_packet(8);
+    wait_cycles(60);
+  end
+  wait_cycles(200);
+  check(afc_text() == "2 5 8", $sformatf("AFCs acknowledged %s, expected 2 5 8", afc_text()));
+  counter_expect(CntFramesReceived, 9, "FRAMES_RECEIVED");
+endtask
+
+// An AFC AFC_TIMER cycles after a lone commit, and AFC_REFRESH on an idle link
+task automatic test_afc_timer();
+  longint unsigned intervals[$];
+  longint unsigned previous;
+  dut_reset();
+  reg_write(RegAfcFrames, 16);
+  reg_write(RegAfcTimer, 100);
+  reg_write(RegAfcRefresh, 16'hFFFF);
+  peer_afc_refresh = 1_000_000;
+  bring_up();
+  for (int i = 0; i < 4; i++) begin
+    int afcs;
+    wait_cycles(300);
+    afcs = seen_afcs;
+    peer_queue_packet(rand_range(1, 64));
+    wait_for(seen_afcs, afcs + 1, 400, "AFC on the timer");
+    check(cycle - end_driven_cycle >= 100 - 2 && cycle - end_driven_cycle <= 100 + 20, $sformatf(
+          "AFC %0d cycles after the frame's end word, AFC_TIMER 100", cycle - end_driven_cycle));
+    check(afc_log[afc_log.size()-1] == i, $sformatf(
+          "AFC acknowledges %0d, expected %0d", afc_log[afc_log.size()-1], i));
+  end
+
+  // Refresh alone
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 1000, "disable");
+  reg_write(RegAfcRefresh, 500);
+  peer_start();
+  enable();
+  wait_state(LinkUp, 3000, "bring-up");
+  wait_cycles(100);
+  previous = dut_last_afc_cycle;
+  for (int i = 0; i < 4; i++) begin
+    int afcs = seen_afcs;
+    wait_for(seen_afcs, afcs + 1, 700, "AFC refresh");
+    intervals.push_back(cycle - previous);
+    previous = cycle;
+  end
+  foreach (intervals[i])
+    check(intervals[i] >= 500 - 2 && intervals[i] <= 500 + 10, $sformatf(
+          "AFC refresh after %0d cycles, AFC_REFRESH 500", intervals[i]));
+endtask
+
+function automatic string afc_text();
+  string text = "";
+  foreach (afc_log[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%0d", afc_log[i])};
+  return text;
+endfunction
+
+// The first word of a replay within 48 cycles of the NAC, with a 256-byte frame on the port
+task automatic test_replay_start();
+  longint unsigned slowest = 0;
+  start_link(.replay_timer(65535));
+  peer_afc_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 30000;
+  peer_send_afc();
+  for (int i = 0; i < 100; i++) dut_send(256);
+  for (int round = 0; round < 10; round++) begin
+    int target;
+    int nacs;
+    int found = 0;
+    int newest;
+    longint unsigned nac_at;
+    int wait_start = start_log_seq.size();
+    for (int waited = 0; waited < 2000 && start_log_seq.size() == wait_start; waited++)
+    @(posedge clk);
+    check(start_log_seq.size() > wait_start, "no frame on the port");
+    wait_cycles(rand_range(0, 32));
+    target = dut_oldest;
+    start_log_seq.delete();
+    start_log_cycle.delete();
+    nacs = driven_good[KindNac];
+    push_word(make_nac(target), 1'b1);
+    for (int waited = 0; waited < link_latency + 10 && driven_good[KindNac] <= nacs; waited++)
+    @(posedge clk);
+    check(driven_good[KindNac] > nacs, "NAC not driven");
+    nac_at = nac_driven_cycle;
+    for (int waited = 0; waited < 200 && !found; waited++) begin
+      foreach (start_log_seq[i])
+      if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) found = 1;
+      @(posedge clk);
+    end
+    check(found, $sformatf("no replay of frame %0d after its NAC", target));
+    foreach (start_log_seq[i])
+    if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) begin
+      if (start_log_cycle[i] - nac_at > slowest) slowest = start_log_cycle[i] - nac_at;
+      check(start_log_cycle[i] - nac_at <= 48, $sformatf(
+            "replay of frame %0d started %0d cycles after the NAC",
+            target,
+            start_log_cycle[i] - nac_at
+            ));
+      break;
+    end
+
+    // Free all but the newest frame so the replay ends at once.
+    newest = (dut_next_new - 1) & 8'hFF;
+    push_word(make_afc((newest - 1) & 8'hFF, 30000), 1'b1);
+  end
+  note($sformatf("slowest replay start %0d cycles after the NAC", slowest));
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
+
+// REGISTERS
+task automatic test_registers();
+  bit [31:0] value;
+  bit [11:0] unmapped[5] = '{12'h02C, 12'h048, 12'h07C, 12'h0C0, 12'hFFC};
+  dut_reset();
+
+  // Writes held within range
+  reg_write(RegMaxPayload, 100);
+  reg_expect(RegMaxPayload, 96, '1, "MAX_PAYLOAD after 100");
+  reg_write(RegMaxPayload, 7);
+  reg_expect(RegMaxPayload, 8, '1, "MAX_PAYLOAD after 7");
+  reg_write(RegMaxPayload, 300);
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD after 300");
+  reg_write(RegAfcFrames, 0);
+  reg_expect(RegAfcFrames, 1, '1, "AFC_FRAMES after 0");
+  reg_write(RegAfcFrames, 17);
+  reg_expect(RegAfcFrames, 16, '1, "AFC_FRAMES after 17");
+  reg_write(RegAfcTimer, 32'h0001_2345);
+  reg_expect(RegAfcTimer, 32'h2345, '1, "AFC_TIMER after 0x12345");
+  reg_write(RegReplayLimit, 32'h1F);
+  reg_expect(RegReplayLimit, 32'hF, '1, "REPLAY_LIMIT after 0x1F");
+
+  // Byte strobes
+  reg_write(RegNacTimer, 32'h0000_1234);
+  reg_write(RegNacTimer, 32'h0000_ABCD, 4'b0010);
+  reg_expect(RegNacTimer, 32'h0000_AB34, '1, "NAC_TIMER after a strobed write");
+
+  // Read-only and unmapped addresses
+  reg_write(RegId, 32'h0);
+  reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID after a write");
+  foreach (unmapped[i]) begin
+    reg_write(unmapped[i], 32'hFFFF_FFFF);
+    reg_expect(unmapped[i], 0, '1, "unmapped");
+  end
+
+  // Settings held while enabled
+  set_timers();
+  reg_write(RegIntEnable, 32'h07);
+  reg_expect(RegIntEnable, 32'h07, '1, "INT_ENABLE");
+  bring_up(1'b1);
+  reg_expect(RegCtrl, 32'h3, '1, "CTRL with RESTART reading 0");
+  reg_write(RegMaxPayload, 64);
+  reg_expect(RegMaxPayload, 256, '1, "MAX_PAYLOAD written while enabled");
+  reg_write(RegReplayTimer, 77);
+  reg_expect(RegReplayTimer, 1024, '1, "REPLAY_TIMER written while enabled");
+
+  // Causes are cleared by writing 1, and the interrupt follows them.
+  reg_expect(RegIntCause, 32'h03, 32'hFF, "INT_CAUSE after bring-up");
+  check(irq, "no interrupt with INIT and UP set and enabled");
+  reg_write(RegIntCause, 32'h01);
+  reg_expect(RegIntCause, 32'h02, 32'hFF, "INT_CAUSE after clearing INIT");
+  check(irq, "interrupt low with UP set and enabled");
+  reg_write(RegIntEnable, 32'h01);
+  wait_cycles(2);
+  check(!irq, "interrupt high with no enabled cause");
+  reg_write(RegIntCause, 32'hFF);
+  reg_expect(RegIntCause, 32'h00, 32'hFF, "INT_CAUSE after clearing all");
+
+  // RESTART in Up is ignored, and ENABLE cleared with RESTART leaves the link Down.
+  reg_write(RegCtrl, 32'h7);
+  wait_cycles(200);
+  state_expect(LinkUp, 0, "RESTART written in Up");
+  check(dut_sessions == 1, "RESTART in Up restarted the session");
+  reg_write(RegCtrl, 32'h4);
+  wait_cycles(300);
+  state_expect(LinkDown, 1, "ENABLE cleared with RESTART");
+  reg_expect(RegIntCause, 32'h04, 32'hFF, "INT_CAUSE after disable");
+  reg_read(RegStatus, value);
+  check(value[23:8] == 0, $sformatf("STATUS frame counts 0x%04x when Down", value[23:8]));
+  reg_write(RegMaxPayload, 64);
+  reg_expect(RegMaxPayload, 64, '1, "MAX_PAYLOAD written while disabled");
+endtask
+
+// Restart of the peer in mid-traffic both ways
+task automatic test_reset_peer();
+  start_link(.auto_restart(1'b1));
+  traffic(30, 30, 1, 3000);
+  wait_cycles(4000);
+  allow_loss = 1'b1;
+  peer_start();
+  wait_for(dut_sessions, 2, 400, "block restarting its session");
+  wait_state(LinkUp, 5000, "bring-up after the peer restart");
+  state_expect(LinkUp, 2, "peer restart");
+  traffic(10, 10, 1, 3000);
+  drain(400000);
+  check(up_rx_packets + up_rx_lost + up_rx_cut_packets == 40, $sformatf(
+        "%0d whole, %0d cut and %0d lost packets upstream of 40",
+        up_rx_packets,
+        up_rx_cut_packets,
+        up_rx_lost
+        ));
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+endtask
+
+// Link down with a packet partly taken from the upper side
+task automatic test_down_tx_partial();
+  int table_count;
+  int state, cause, unacked, no_progress;
+  bit [31:0] value;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 64;  // two full frames
+  start_link();
+  dut_send(32768);
+  wait_cycles(3000);
+  check(up_tx_queue.size() == 1 && up_tx_offset > 0 && up_tx_offset < 32768, $sformatf(
+        "packet not stopped part way, %0d bytes taken", up_tx_offset));
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(unacked == 0 && table_count >= 1, $sformatf(
+        "%0d frames unacknowledged and %0d in the table", unacked, table_count));
+
+  // The credit limit moves back, which takes the link down.
+  allow_loss = 1'b1;
+  push_word(make_afc((peer_expected - 1) & 8'hFF, 63), 1'b1);
+  wait_state(LinkDown, 500, "protocol error");
+  for (int i = 0; i < 10000 && up_tx_queue.size() > 0; i++) @(posedge clk);
+  check(up_tx_queue.size() == 0, $sformatf(
+        "rest of the packet not taken, %0d bytes in", up_tx_offset));
+  counter_expect(CntTxDiscards, table_count + 1, "TX_DISCARDS");
+  cause_expect(8'h80, "discard");
+
+  // A new packet waits for the link to come up.
+  dut_send(100);
+  wait_cycles(500);
+  check(up_tx_offset == 0 && up_tx_queue.size() == 1, "packet taken while Down");
+  peer_limit_hold = 1'b0;
+  peer_start();
+  reg_write(RegCtrl, 32'h5);
+  wait_state(LinkUp, 5000, "restart");
+  allow_loss = 1'b0;
+  dut_send(500);
+  finish_checks();
+endtask
+
+// DISPATCH
+// Each test runs in a process of its own. Verilator inlines every task that
+// waits into its caller, and one process calling every test grew too large to
+// compile.
+bit test_ready = 1'b0;
+bit test_done = 1'b0;
+
+`define TB_LINK_PEER_TEST(NAME) \
+  initial begin \
+    wait (test_ready); \
+    if (test_name == `"NAME`") begin \
+      test_``NAME(); \
+      test_done = 1'b1; \
+    end \
+  end
+
+`TB_LINK_PEER_TEST(bringup_basic)
+`TB_LINK_PEER_TEST(bringup_stale_init)
+`TB_LINK_PEER_TEST(bringup_init_lost)
+`TB_LINK_PEER_TEST(bringup_staggered)
+`TB_LINK_PEER_TEST(afc_lost_replay)
+`TB_LINK_PEER_TEST(afc_lost_credit)
+`TB_LINK_PEER_TEST(afc_lost_refresh)
+`TB_LINK_PEER_TEST(afc_lost_duplicates)
+`TB_LINK_PEER_TEST(nac_lost)
+`TB_LINK_PEER_TEST(nac_lost_replay)
+`TB_LINK_PEER_TEST(corrupt_ctrl)
+`TB_LINK_PEER_TEST(corrupt_frame)
+`TB_LINK_PEER_TEST(symbol_error)
+`TB_LINK_PEER_TEST(credit_stalled)
+`TB_LINK_PEER_TEST(credit_starvation)
+`TB_LINK_PEER_TEST(seq_wrap)
+`TB_LINK_PEER_TEST(window_full)
+`TB_LINK_PEER_TEST(protocol_error)
+`TB_LINK_PEER_TEST(replay_limit)
+`TB_LINK_PEER_TEST(replay_min_timers)
+`TB_LINK_PEER_TEST(nac_during_replay)
+`TB_LINK_PEER_TEST(nac_next_new)
+`TB_LINK_PEER_TEST(init_while_up)
+`TB_LINK_PEER_TEST(down_rx_stalled)
+`TB_LINK_PEER_TEST(reset_dut)
+`TB_LINK_PEER_TEST(reset_first_cycle)
+`TB_LINK_PEER_TEST(rx_long_stalls)
+`TB_LINK_PEER_TEST(max_payload)
+`TB_LINK_PEER_TEST(packet_sizes)
+`TB_LINK_PEER_TEST(frame_error)
+`TB_LINK_PEER_TEST(afc_frames)
+`TB_LINK_PEER_TEST(afc_timer)
+`TB_LINK_PEER_TEST(replay_start)
+`TB_LINK_PEER_TEST(registers)
+`TB_LINK_PEER_TEST(reset_peer)
+`TB_LINK_PEER_TEST(down_tx_partial)
+
+function automatic bit test_known(string name);
+  case (name)
+    "bringup_basic": return 1'b1;
+    "bringup_stale_init": return 1'b1;
+    "bringup_init_lost": return 1'b1;
+    "bringup_staggered": return 1'b1;
+    "afc_lost_replay": return 1'b1;
+    "afc_lost_credit": return 1'b1;
+    "afc_lost_refresh": return 1'b1;
+    "afc_lost_duplicates": return 1'b1;
+    "nac_lost": return 1'b1;
+    "nac_lost_replay": return 1'b1;
+    "corrupt_ctrl": return 1'b1;
+    "corrupt_frame": return 1'b1;
+    "symbol_error": return 1'b1;
+    "credit_stalled": return 1'b1;
+    "credit_starvation": return 1'b1;
+    "seq_wrap": return 1'b1;
+    "window_full": return 1'b1;
+    "protocol_error": return 1'b1;
+    "replay_limit": return 1'b1;
+    "replay_min_timers": return 1'b1;
+    "nac_during_replay": return 1'b1;
+    "nac_next_new": return 1'b1;
+    "init_while_up": return 1'b1;
+    "down_rx_stalled": return 1'b1;
+    "reset_dut": return 1'b1;
+    "reset_first_cycle": return 1'b1;
+    "rx_long_stalls": return 1'b1;
+    "max_payload": return 1'b1;
+    "packet_sizes": return 1'b1;
+    "frame_error": return 1'b1;
+    "afc_frames": return 1'b1;
+    "afc_timer": return 1'b1;
+    "replay_start": return 1'b1;
+    "registers": return 1'b1;
+    "reset_peer": return 1'b1;
+    "down_tx_partial": return 1'b1;
+    default: return 1'b0;
+  endcase
+endfunction
+
+`undef TB_LINK_PEER_TEST
