@@ -251,7 +251,7 @@ Replay
 
 - A NAC naming frame ``n`` replays from ``n`` to the newest frame sent.
 - When the replay timer runs out, the sender replays from the oldest
-  unacknowledged frame. The timer runs while any frame is unacknowledged, and
+  unacknowledged frame, also while a replay runs. The timer runs while any frame is unacknowledged, and
   starts again at every AFC that frees a frame and at every replay start.
 - A NAC that arrives during a replay starts the replay again from its own
   number once the current frame ends. A NAC naming the frame that the running
@@ -409,7 +409,8 @@ On going down:
 - a packet partly sent on the upper receive stream is ended at once by one
   extra beat with ``data`` and ``keep`` zero and ``last`` set, sent after the
   beat offered at that moment if there is one;
-- pending AFC and NAC words are dropped, and every timer stops.
+- AFC and NAC words not yet taken for sending are dropped, and every timer
+  stops. Words already taken are sent after the frame in progress.
 
 Every state change sets an interrupt cause, and the cause of the last change
 to Down is kept in ``STATUS.DOWN_CAUSE``.
@@ -641,8 +642,8 @@ Where requests meet
 
 - PHY transmit: the word order at frame boundaries is fixed above. A control
   word becomes pending while a frame is being sent and waits for its end.
-- An AFC that frees frames while a replay runs: the frame being sent is
-  finished, and the replay goes on from the oldest frame still unacknowledged
+- An AFC that frees frames while a replay runs: the frame being sent (or
+  already chosen to be sent next) is finished, and the replay goes on from the oldest frame still unacknowledged
   if that is later.
 - A NAC and the replay timer in the same cycle give one replay, from the
   NAC's number.
