@@ -228,21 +228,11 @@ module mo_link_framer
   // Handshakes
   up_stable_a :
   assert property (up_valid_i && !up_ready_o ##1 up_valid_i |-> $stable(
-      up_data_i
-  ) && $stable(
-      up_keep_i
-  ) && $stable(
-      up_last_i
+      {up_data_i, up_keep_i, up_last_i}
   ));
   push_stable_a :
   assert property (push_valid_o && !push_ready_i && !flush_i |=> push_valid_o && $stable(
-      push_addr_o
-  ) && $stable(
-      push_bytes_o
-  ) && $stable(
-      push_first_o
-  ) && $stable(
-      push_last_o
+      {push_addr_o, push_bytes_o, push_first_o, push_last_o}
   ));
   push_room_a :
   assert property (write && close |-> !push_valid_q || push_ready_i);

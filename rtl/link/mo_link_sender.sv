@@ -633,8 +633,8 @@ module mo_link_sender
   assign free_words_o = free_words_q;
 
   // CREDIT
-  // The credit left trails the limit and the charge by a cycle. It only errs low,
-  // because a limit moving back ends the session.
+  // The credit left trails the limit and the charge by a cycle. A limit only rises
+  // within a session, and a pick comes three cycles or more after the last charge.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       afc_seen_q    <= 1'b0;
@@ -707,26 +707,22 @@ module mo_link_sender
   // Handshakes
   push_stable_a :
   assert property (push_valid_i && !push_ready_o && !flush_i |=> push_valid_i && $stable(
-      push_addr_i
-  ) && $stable(
-      push_bytes_i
-  ) && $stable(
-      push_first_i
-  ) && $stable(
-      push_last_i
+      {push_addr_i, push_bytes_i, push_first_i, push_last_i}
   ));
   phy_stable_a :
   assert property (phy_valid_o && !phy_ready_i |=> phy_valid_o && $stable(
-      phy_data_o
-  ) && $stable(
-      phy_ctrl_o
+      {phy_data_o, phy_ctrl_o}
   ));
   queue_room_a :
   assert property (c_valid_q |-> queue_ready);
   one_take_a :
   assert property ($onehot0({take_init, take_nac, take_afc, take_replay, take_new}));
-  no_repeat_take_a :
+  init_taken_once_a :
   assert property (take_init |=> !take_init);
+  nac_taken_once_a :
+  assert property (take_nac |=> !take_nac);
+  afc_taken_once_a :
+  assert property (take_afc |=> !take_afc);
 
   // Frame table
   count_range_a :
