@@ -372,6 +372,8 @@ module tb_link_sender;
   byte unsigned       assembly                                              [  $];
   int                 frames_new = 0;
   int                 frames_replayed = 0;
+  int                 frames_new_total = 0;
+  int                 link_words_seen = 0;
   int                 frames_committed = 0;
   int                 packets_delivered = 0;
   int                 packets_lost = 0;
@@ -474,6 +476,7 @@ module tb_link_sender;
     if (seq == ((newest_sent + 1) & 8'hFF)) begin
       newest_sent++;
       frames_new++;
+      frames_new_total++;
       sent_charge += ref_charge(bytes);
       if (sent_charge > limit_given) begin
         fail($sformatf("frame %0d sent beyond credit (%0d > %0d)", seq, sent_charge, limit_given));
@@ -580,6 +583,7 @@ module tb_link_sender;
           mon_words.delete();
         end else if (kind == 8'hC1 || kind == 8'hE6 || kind == 8'h9A) begin
           control_words++;
+          if (kind != 8'h9A) link_words_seen++;
           if (expected_ctrl.size() == 0) fail($sformatf("control word %h not asked for", phy_data));
           else begin
             logic [63:0] want;
@@ -630,6 +634,9 @@ module tb_link_sender;
 
   // EVENTS
   int replays_started = 0;
+  int frames_sent_events = 0;
+  int frames_replayed_events = 0;
+  int link_words_events = 0;  // AFC and NAC
   int replay_limit_pulses = 0;
   int protocol_errors = 0;
   int tx_discard_frames = 0;
@@ -638,6 +645,9 @@ module tb_link_sender;
   always @(posedge clk) begin
     if (rst_n) begin
       replays_started += int'(sender_events.replay_start);
+      frames_sent_events += int'(sender_events.frame_sent);
+      frames_replayed_events += int'(sender_events.frame_replayed);
+      link_words_events += int'(sender_events.afc_sent) + int'(sender_events.nac_sent);
       replay_limit_pulses += int'(replay_limit_hit);
       protocol_errors += int'(protocol_error);
       tx_discard_frames += int'(sender_events.tx_discard_frames);
@@ -1060,6 +1070,19 @@ module tb_link_sender;
     if (test_name != "sender_flush" && test_name != "sender_protocol"
         && test_name != "sender_replay_limit" && packets_lost != 0) begin
       fail($sformatf("%0d packets lost", packets_lost));
+    end
+    // Every frame and word counted by the events has reached the port.
+    if (frames_sent_events != frames_new_total || frames_replayed_events != frames_replayed
+        || link_words_events != link_words_seen) begin
+      fail($sformatf(
+           "events: %0d sent, %0d replayed, %0d AFC or NAC; seen %0d, %0d, %0d",
+           frames_sent_events,
+           frames_replayed_events,
+           link_words_events,
+           frames_new_total,
+           frames_replayed,
+           link_words_seen
+           ));
     end
     if (expected_ctrl.size() != 0)
       fail($sformatf("%0d control words not sent", expected_ctrl.size()));
