@@ -771,8 +771,9 @@ module tb_link_pair;
     check_at_rest();
   endtask
 
-  // Steady window: from a quarter to three quarters of the new payload words
-  task automatic measure_throughput(longint unsigned total_words[2], output real ratio[2]);
+  // Measured between two shares of the new payload words, to leave out the start and the drain
+  task automatic measure_throughput(longint unsigned total_words[2], int unsigned from_percent,
+                                    int unsigned to_percent, output real ratio[2]);
     longint unsigned base[2];
     longint unsigned started[2];
     longint unsigned ended[2];
@@ -785,23 +786,25 @@ module tb_link_pair;
       @(posedge clk);
       for (int e = 0; e < 2; e++) begin
         longint unsigned done = new_payload_words[e] - base[e];
-        if (started[e] == 0 && done >= total_words[e] / 4) started[e] = cycle;
-        if (ended[e] == 0 && done >= total_words[e] * 3 / 4) ended[e] = cycle;
+        if (started[e] == 0 && done >= total_words[e] * from_percent / 100) started[e] = cycle;
+        if (ended[e] == 0 && done >= total_words[e] * to_percent / 100) ended[e] = cycle;
       end
       if (cycle > timeout_cycles) break;
     end
     for (int e = 0; e < 2; e++) begin
-      ratio[e] = ended[e] > started[e] ? real'(total_words[e] / 2) / real'(ended[e] - started[e]) : 0.0;
+      ratio[e] = ended[e] > started[e] ?
+          real'(total_words[e] * (to_percent - from_percent) / 100) / real'(ended[e] - started[e]) : 0.0;
     end
   endtask
 
-  task automatic throughput_phase(int unsigned packets, output real ratio[2]);
+  task automatic throughput_phase(int unsigned packets, int unsigned from_percent,
+                                  int unsigned to_percent, output real ratio[2]);
     longint unsigned words[2];
     for (int e = 0; e < 2; e++) begin
       queue_fixed(e, packets, 8192);
       words[e] = longint'(packets) * 1024;
     end
-    measure_throughput(words, ratio);
+    measure_throughput(words, from_percent, to_percent, ratio);
     wait_delivered(1_000_000);
   endtask
 
@@ -820,7 +823,7 @@ module tb_link_pair;
     afc_frames  = 4;
     steady_streams();
     bring_up();
-    throughput_phase(packets, ratio);
+    throughput_phase(packets, 25, 75, ratio);
     for (int e = 0; e < 2; e++) begin
       tb_link_log::info(
           $sformatf(
@@ -840,9 +843,9 @@ module tb_link_pair;
     void'($value$plusargs("PACKETS=%d", packets));
     steady_streams();
     bring_up();
-    throughput_phase(packets, clean);
+    throughput_phase(packets, 5, 95, clean);
     for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 1000);
-    throughput_phase(packets, lossy);
+    throughput_phase(packets, 5, 95, lossy);
     for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 0);
     corrupted = g_end[0].u_channel.frames_corrupted + g_end[1].u_channel.frames_corrupted;
     tb_link_log::check(corrupted > 0,
@@ -918,7 +921,7 @@ module tb_link_pair;
     repeat (2000) @(posedge clk);
     for (int i = 0; i < injections; i++) begin
       g_end[0].u_channel.fault_next(KindPayload, FaultCorrupt);
-      repeat (1500) @(posedge clk);
+      repeat (rng.range(1200, 1800)) @(posedge clk);
     end
     wait_delivered(1_000_000);
     reg_read(0, RegCounters + 12'(4 * ModelReplays), replays);
