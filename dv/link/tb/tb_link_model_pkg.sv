@@ -100,7 +100,6 @@ package tb_link_model_pkg;
     longint unsigned counters[NumCounters];
     int unsigned start_symbol_frames;  // frames whose start word had the symbol error flag
     int unsigned peer_buf_words;
-    bit unexpected_down;  // the spec takes the link down on what was received
 
     // Receive side
     bit in_frame;
@@ -121,8 +120,6 @@ package tb_link_model_pkg;
     longint unsigned last_limit_sent;
     bit limit_sent_valid;
     longint unsigned frames_committed_total;
-    longint unsigned packets_committed;
-    longint unsigned packets_delivered;
     longint unsigned beats_delivered;
 
     // Transmit side
@@ -132,7 +129,6 @@ package tb_link_model_pkg;
     bit tx_in_frame;
     tb_phy_word_t tx_frame[$];
     longint unsigned tx_start_offer_cycle;
-    longint unsigned offer_cycle;
     tb_phy_word_t sent_words[256][$];
     int unsigned sent_charge[256];
     longint unsigned freed_cycle[256];
@@ -142,11 +138,8 @@ package tb_link_model_pkg;
     bit peer_limit_valid;
     longint unsigned charge_sent;
     bit replay_active;
-    logic [7:0] last_tx_seq;
-    bit last_tx_replay;
     bit init_sent;
     int unsigned nacs_accepted;
-    int unsigned replay_frames_inferred;
 
     // Replay start measurement
     bit nac_wait;
@@ -179,7 +172,6 @@ package tb_link_model_pkg;
       peer_limit_valid = 1'b0;
       charge_sent = 0;
       replay_active = 1'b0;
-      last_tx_replay = 1'b0;
       init_sent = 1'b0;
       nac_wait = 1'b0;
     endfunction
@@ -330,7 +322,6 @@ package tb_link_model_pkg;
         rx_expect.push_back(beat);
       end
       rx_in_packet = !last;
-      if (last) packets_committed++;
     endfunction
 
     // Upper receive beat from the design, checked against committed frames
@@ -359,7 +350,6 @@ package tb_link_model_pkg;
                          beat.last
                          ));
       beats_delivered++;
-      if (last) packets_delivered++;
       if (beat.frame_end) begin
         left_charge += beat.charge;
         push_history(left_history, left_charge);
@@ -384,13 +374,11 @@ package tb_link_model_pkg;
                            oldest - 8'd1,
                            next_new - 8'd1
                            ));
-        unexpected_down = 1'b1;
         return;
       end
       if (peer_limit_valid && credit_distance(peer_limit, limit) >= 32768) begin
         tb_link_log::error($sformatf(
                            "%s: credit limit moved back from %0d to %0d", name, peer_limit, limit));
-        unexpected_down = 1'b1;
         return;
       end
       peer_limit = limit;
@@ -416,7 +404,6 @@ package tb_link_model_pkg;
                            oldest,
                            next_new
                            ));
-        unexpected_down = 1'b1;
         return;
       end
       if (number == next_new) return;
@@ -434,7 +421,6 @@ package tb_link_model_pkg;
       if (state == StateUp && !heard) begin
         tb_link_log::error($sformatf(
                            "%s: INIT without the heard flag in Up, the peer restarted", name));
-        unexpected_down = 1'b1;
       end
     endfunction
 
@@ -454,7 +440,6 @@ package tb_link_model_pkg;
     function void tx_offer(logic ctrl, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
       if (!enabled) return;
-      offer_cycle = cycle;
       if (tx_in_frame) return;
       case (kind)
         KindStart: begin
@@ -619,7 +604,6 @@ package tb_link_model_pkg;
         charge_sent += charge;
         next_new++;
         count(ModelFramesSent);
-        last_tx_replay = 1'b0;
       end else begin
         bit in_window = seq_distance(oldest, seq) < seq_distance(oldest, next_new);
         bit just_freed = freed_cycle[seq] != '1 && tx_start_offer_cycle <= freed_cycle[seq] + lag;
@@ -633,11 +617,8 @@ package tb_link_model_pkg;
         tb_link_log::check(same_words(tx_frame, sent_words[seq]), $sformatf(
                            "%s: replay of frame %0d differs from the original", name, seq));
         count(ModelFramesReplayed);
-        replay_frames_inferred++;
-        replay_active  = seq != next_new - 8'd1 && oldest != next_new;
-        last_tx_replay = 1'b1;
+        replay_active = seq != next_new - 8'd1 && oldest != next_new;
       end
-      last_tx_seq = seq;
     endfunction
 
     // REGISTER VIEW AT REST

@@ -155,17 +155,27 @@ module tb_link_pair;
     logic next_last;
     logic next_valid;
 
+    logic [63:0] drive_data;
+    logic [7:0] drive_keep;
+    logic drive_last;
+    logic drive_valid;
+
+    assign up_tx_data[e]  = drive_data;
+    assign up_tx_keep[e]  = drive_keep;
+    assign up_tx_last[e]  = drive_last;
+    assign up_tx_valid[e] = drive_valid;
+
     always @(negedge clk or negedge end_reset_n[e]) begin
       if (!end_reset_n[e]) begin
-        up_tx_valid[e] <= 1'b0;
-        up_tx_data[e]  <= '0;
-        up_tx_keep[e]  <= '0;
-        up_tx_last[e]  <= 1'b0;
+        drive_valid <= 1'b0;
+        drive_data  <= '0;
+        drive_keep  <= '0;
+        drive_last  <= 1'b0;
       end else begin
-        up_tx_valid[e] <= next_valid;
-        up_tx_data[e]  <= next_data;
-        up_tx_keep[e]  <= next_keep;
-        up_tx_last[e]  <= next_last;
+        drive_valid <= next_valid;
+        drive_data  <= next_data;
+        drive_keep  <= next_keep;
+        drive_last  <= next_last;
       end
     end
 
@@ -280,9 +290,13 @@ module tb_link_pair;
   for (genvar e = 0; e < 2; e++) begin : g_sink
     logic next_ready;
 
+    logic drive_ready;
+
+    assign up_rx_ready[e] = drive_ready;
+
     always @(negedge clk or negedge end_reset_n[e]) begin
-      if (!end_reset_n[e]) up_rx_ready[e] <= 1'b0;
-      else up_rx_ready[e] <= next_ready;
+      if (!end_reset_n[e]) drive_ready <= 1'b0;
+      else drive_ready <= next_ready;
     end
 
     always @(posedge clk or negedge end_reset_n[e]) begin
@@ -605,7 +619,9 @@ module tb_link_pair;
       expect_reg(e, RegStatus, 32'h0000_0002, "STATUS");
       expect_reg(e, RegCredit, model[e].credit_at_rest(), "CREDIT");
       expect_reg(e, RegSeq, model[e].seq_at_rest(), "SEQ");
-      expect_reg(e, RegPeer, BufWords, "PEER");
+      tb_link_log::check(model[e].peer_buf_words == BufWords, $sformatf(
+                         "end %0d: INIT received with %0d words", e, model[e].peer_buf_words));
+      expect_reg(e, RegPeer, model[e].peer_buf_words, "PEER");
       for (int i = 0; i < NumCounters; i++) reg_read(e, RegCounters + 12'(4 * i), value[i]);
       check_counters(e, value);
       reg_read(e, RegIntCause, cause);
@@ -1310,7 +1326,7 @@ module tb_link_pair;
   end
 
   // PORT ASSERTIONS
-  // Port copies per end, because the simulator takes no $stable of an array element
+  // Port copies per end for the concurrent assertions
   for (genvar e = 0; e < 2; e++) begin : g_assert
     wire [63:0] rx_data = up_rx_data[e];
     wire [7:0] rx_keep = up_rx_keep[e];
@@ -1325,7 +1341,7 @@ module tb_link_pair;
     wire interrupt = irq[e];
 
     // Held beats are compared with the values of the previous edge by hand,
-    // because the simulator gave wrong past values for the port copies above.
+    // because Verilator gave wrong past values for the port copies above.
     bit rx_stalled;
     bit tx_stalled;
     logic [63:0] rx_data_before;
