@@ -226,6 +226,18 @@ package tb_link_model_pkg;
         end
         in_frame = 1'b0;
         frame_error(!frame_symbol, 1'b1, "control word inside the frame");
+        tb_link_log::note($sformatf(
+                          "%s: %s word with CRC-16 %s and error %0d ends a frame at cycle %0d",
+                          name,
+                          kind_name(
+                              kind
+                          ),
+                          data[15:0] == crc16_of(
+                              data
+                          ) ? "good" : "bad",
+                          err,
+                          cycle
+                          ));
       end
 
       if (kind == KindPayload || kind == KindEnd) begin

@@ -126,6 +126,7 @@ module tb_link_pair;
   int unsigned afc_frames = 4;
   int unsigned replay_timer = 1024;
   int unsigned nac_timer = 512;
+  int unsigned replay_limit = 4;
   tb_link_rng rng;
   tb_link_model model[2];
   bit env_ready = 1'b0;  // models built, so the monitors may run
@@ -508,6 +509,7 @@ module tb_link_pair;
     reg_write(e, RegAfcFrames, afc_frames);
     reg_write(e, RegNacTimer, nac_timer);
     reg_write(e, RegReplayTimer, replay_timer);
+    reg_write(e, RegReplayLimit, replay_limit);
     reg_write(e, RegIntEnable, (1 << CauseDown) | (1 << CauseProtocol));
     model[e].max_payload = payload;
   endtask
@@ -611,7 +613,8 @@ module tb_link_pair;
 
   // CHECKS AT REST
   task automatic check_at_rest();
-    logic [31:0] value [NumCounters];
+    logic [31:0] value[NumCounters];
+    longint unsigned afcs_before[2];
     logic [31:0] cause;
     repeat (1500) @(posedge clk);
     for (int e = 0; e < 2; e++) begin
@@ -622,8 +625,12 @@ module tb_link_pair;
       tb_link_log::check(model[e].peer_buf_words == BufWords, $sformatf(
                          "end %0d: INIT received with %0d words", e, model[e].peer_buf_words));
       expect_reg(e, RegPeer, model[e].peer_buf_words, "PEER");
+      // Refresh AFCs go on at rest, so the AFC counters are held to the model
+      // counts from before and after the reads.
+      afcs_before = '{model[e].counters[ModelAfcsSent], model[e].counters[ModelAfcsReceived]};
+      repeat (4) @(posedge clk);
       for (int i = 0; i < NumCounters; i++) reg_read(e, RegCounters + 12'(4 * i), value[i]);
-      check_counters(e, value);
+      check_counters(e, value, afcs_before);
       reg_read(e, RegIntCause, cause);
       check_causes(e, cause, value);
       reg_write(e, RegIntCause, 32'hFF);
@@ -631,7 +638,8 @@ module tb_link_pair;
     end
   endtask
 
-  function automatic void check_counters(int unsigned e, logic [31:0] value[NumCounters]);
+  function automatic void check_counters(int unsigned e, logic [31:0] value[NumCounters],
+                                         longint unsigned afcs_before[2]);
     tb_link_model m = model[e];
     int unsigned ambiguous = m.start_symbol_frames;
     bit split_ok = 1'b0;
@@ -657,6 +665,13 @@ module tb_link_pair;
     for (int i = 0; i < NumCounters; i++) begin
       if (i == ModelReplays || i == ModelCrcErrors || i == ModelFrameErrors || i == ModelCtrlErrors)
         continue;
+      if (i == ModelAfcsSent || i == ModelAfcsReceived) begin
+        longint unsigned low = afcs_before[i==ModelAfcsReceived];
+        tb_link_log::check(
+            value[i] >= 32'(low) && value[i] <= 32'(m.counters[i]), $sformatf(
+            "end %0d: %s is %0d, expected %0d to %0d", e, names[i], value[i], low, m.counters[i]));
+        continue;
+      end
       tb_link_log::check(value[i] == 32'(m.counters[i]), $sformatf(
                          "end %0d: %s is %0d, expected %0d", e, names[i], value[i], m.counters[i]));
     end
@@ -1224,11 +1239,15 @@ module tb_link_pair;
   // MAIN
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
+    tb_link_log::verbose = $test$plusargs("VERBOSE");
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($value$plusargs("MAX_PAYLOAD=%d", max_payload));
     void'($value$plusargs("PEER_MAX_PAYLOAD=%d", peer_max_payload));
     void'($value$plusargs("AFC_FRAMES=%d", afc_frames));
+    void'($value$plusargs("NAC_TIMER=%d", nac_timer));
+    void'($value$plusargs("REPLAY_TIMER=%d", replay_timer));
+    void'($value$plusargs("REPLAY_LIMIT=%d", replay_limit));
     rng = new(seed, 7);
     measure_latency = 1'b0;
     for (int e = 0; e < 2; e++) begin
