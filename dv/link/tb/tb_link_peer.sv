@@ -58,6 +58,7 @@ module tb_link_peer;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "bringup_basic";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    verbose   = $test$plusargs("VERBOSE");
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hD1B5_4A32_D192_ED03);
     if (rng_state == 0) rng_state = 1;
     if (test_known(test_name)) begin

@@ -5,6 +5,7 @@ int unsigned checks = 0;
 string test_name = "";
 int unsigned seed = 1;
 longint unsigned watchdog_cycles = 3_000_000;
+bit verbose = 1'b0;  // log every control word both ways
 longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
 localparam int KindStart = 0;
@@ -542,6 +543,9 @@ function automatic void note_driven(tb_link_peer_word word);
       word.data
   ));
   if (!dut_reset_n) return;
+  if (verbose)
+    note($sformatf(
+         "into the block: %s 0x%016x%s", kind_name(word.kind), word.data, good ? "" : " (bad)"));
   if (good) driven_good[word.kind]++;
   else driven_faulted[word.kind]++;
   case (word.kind)
@@ -832,6 +836,7 @@ endfunction
 function automatic void observe_tx(bit [63:0] data, bit ctrl);
   int kind = word_kind(data, ctrl);
   bit lost = lose_afcs && kind == KindAfc;
+  if (verbose && ctrl) note($sformatf("from the block: %s 0x%016x", kind_name(kind), data));
   seen_words++;
   if (lose_action[kind] != FaultNone) begin
     if (lose_skip[kind] > 0) lose_skip[kind]--;
@@ -1184,11 +1189,12 @@ task automatic dut_reset(int length = 5);
   dut_reset_n = 1'b0;
   dut_session_cycle = cycle;
 
-  // The upper side drops a packet it was in the middle of.
+  // The upper side drops the packets it was in the middle of, both ways.
   if (up_tx_offset != 0) begin
     void'(up_tx_queue.pop_front());
     up_tx_offset = 0;
   end
+  if (up_rx_current.size() > 0) deliver_upstream(1'b1);
   repeat (length) @(negedge clk);
   dut_phase = DutReset;
   dut_init_seen = 1'b0;

@@ -49,6 +49,16 @@ task automatic clean_counters();
   counter_expect(CntTxDiscards, 0, "TX_DISCARDS");
 endtask
 
+// The peer may drive a word while the counter is read, and counters lag their events.
+task automatic driven_counter_expect(int index, int kind, string what);
+  bit [31:0] value;
+  int earlier = driven_good[kind];
+  wait_cycles(4);
+  read_counter(index, value);
+  check(value >= earlier && value <= driven_good[kind], $sformatf(
+        "counter %s reads %0d, the peer gave %0d to %0d", what, value, earlier, driven_good[kind]));
+endtask
+
 task automatic finish_checks();
   bit [31:0] value;
   drain();
@@ -79,8 +89,8 @@ task automatic finish_checks();
         peer_oldest
         ));
   if (dut_sessions == 1) begin
-    counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
-    counter_expect(CntNacsReceived, driven_good[KindNac], "NACS_RECEIVED");
+    driven_counter_expect(CntAfcsReceived, KindAfc, "AFCS_RECEIVED");
+    driven_counter_expect(CntNacsReceived, KindNac, "NACS_RECEIVED");
   end
   counter_expect(CntFramesReceived, peer_frames_sent_total(), "FRAMES_RECEIVED");
 endtask
@@ -951,7 +961,7 @@ task automatic test_frame_error();
   counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
   counter_expect(CntSeqErrors, kind == 5 ? 1 : 0, "SEQ_ERRORS");
   check(seen_nacs >= 1, "no NAC for a frame in error");
-  if (kind == 0) counter_expect(CntAfcsReceived, driven_good[KindAfc], "AFCS_RECEIVED");
+  if (kind == 0) driven_counter_expect(CntAfcsReceived, KindAfc, "AFCS_RECEIVED");
   finish_checks();
 endtask
 
@@ -1100,6 +1110,12 @@ task automatic test_registers();
   reg_expect(RegAfcTimer, 32'h2345, '1, "AFC_TIMER after 0x12345");
   reg_write(RegReplayLimit, 32'h1F);
   reg_expect(RegReplayLimit, 32'hF, '1, "REPLAY_LIMIT after 0x1F");
+  reg_write(RegReplayLimit, 0);
+  reg_expect(RegReplayLimit, 1, '1, "REPLAY_LIMIT after 0");
+  for (int i = 0; i < 5; i++) begin
+    reg_write(12'(RegAfcTimer + 4 * i), 0);
+    reg_expect(12'(RegAfcTimer + 4 * i), 1, '1, "timer after 0");
+  end
 
   // Byte strobes
   reg_write(RegNacTimer, 32'h0000_1234);
