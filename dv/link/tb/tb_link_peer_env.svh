@@ -591,6 +591,7 @@ always @(negedge clk)
 tb_link_peer_packet up_tx_queue[$];  // still to offer
 tb_link_peer_packet dut_tx_expect[$];  // taken whole, due at the peer in order
 int unsigned up_tx_gap_percent = 0;
+bit up_tx_odd_keep = 1'b0;
 int up_tx_offset = 0;  // next byte of the head packet
 int up_tx_packets_taken = 0;
 longint unsigned dut_session_cycle = 0;
@@ -617,6 +618,10 @@ function automatic void set_beat(tb_link_peer_packet packet, int offset);
   for (int i = 0; i < 8 && i < left; i++) up_tx_data[8*i+:8] = packet.bytes[offset+i];
   up_tx_last = left <= 8;
   up_tx_keep = (left >= 8) ? 8'hFF : 8'((1 << left) - 1);
+
+  // Keep is ignored before the last beat, and a last keep of zero carries eight bytes.
+  if (up_tx_odd_keep && left > 8) up_tx_keep = 8'(packet.id * 29 + offset * 7 + 3);
+  if (up_tx_odd_keep && left == 8 && packet.id % 2 == 1) up_tx_keep = 8'h00;
 endfunction
 
 always @(posedge clk) begin : take_tx
@@ -942,6 +947,12 @@ function automatic void dut_init(int buf_size, bit heard, bit lost);
     if (heard) begin
       check(dut_phase == DutInitHeard || init_driven_after_dut_init,
             "block claims to have heard the peer before any INIT reached it");
+      if (dut_phase == DutInitHeard && check_init_period && phy_tx_stall_percent == 0 && !phy_tx_hold)
+        check(since >= dut_init_timer - 2 && since <= dut_init_timer + 8, $sformatf(
+              "INIT with the heard flag resent after %0d cycles with INIT_TIMER %0d",
+              since,
+              dut_init_timer
+              ));
       dut_phase = DutInitHeard;
     end else if (check_init_period && phy_tx_stall_percent == 0 && !phy_tx_hold)
       check(since >= dut_init_timer - 2 && since <= dut_init_timer + 8, $sformatf(

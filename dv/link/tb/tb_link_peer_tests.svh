@@ -27,6 +27,7 @@ task automatic start_link(int replay_timer = 1024, int nac_timer = 512, int afc_
   phy_tx_stall_percent = plusarg_int("TXSTALL", 0);
   rx_gap_percent = plusarg_int("RXGAP", 0);
   up_tx_gap_percent = plusarg_int("UPGAP", 0);
+  up_tx_odd_keep = plusarg_int("ODDKEEP", 0);
   dut_reset();
   set_timers(.replay_timer(replay_timer), .nac_timer(nac_timer), .afc_refresh(afc_refresh),
              .max_payload(max_payload), .replay_limit(replay_limit));
@@ -679,7 +680,7 @@ endtask
 // One corrupted frame with the smallest allowed timers and a replay limit of 1 (64-cycle channel)
 task automatic test_replay_min_timers();
   link_latency = 128;
-  peer_nac_period = 256;
+  peer_nac_period = plusarg_int("PEERNAC", 256);
   peer_replay_period = 256;
   start_link(.replay_timer(256), .nac_timer(256), .replay_limit(1));
   for (int i = 0; i < 30; i++) dut_send(256);
@@ -1228,6 +1229,64 @@ task automatic test_down_tx_partial();
   finish_checks();
 endtask
 
+// Replays with progress between them do not count toward the limit.
+task automatic test_replay_progress();
+  int state, cause, unacked, table_count, no_progress;
+  start_link(.replay_timer(400), .replay_limit(1));
+  peer_afc_enable = 1'b0;
+  peer_nac_enable = 1'b0;
+  for (int i = 0; i < 8; i++) dut_send(64);
+  wait_for(seen_new_frames, 8, 1000, "frames");
+
+  // One frame acknowledged after each replay keeps the link up.
+  for (int i = 0; i < 6; i++) begin
+    wait_for(seen_replays, i + 1, 700, "replay on the timer");
+    wait_cycles(100);
+    read_status(state, cause, unacked, table_count, no_progress);
+    check(no_progress == 1, $sformatf(
+          "%0d replays without progress after replay %0d", no_progress, i + 1));
+    push_word(make_afc(i, BufWords), 1'b1);
+    wait_cycles(link_latency + 20);
+    state_expect(LinkUp, 0, "replay with progress");
+  end
+
+  // Without progress the second replay is refused.
+  allow_loss = 1'b1;
+  wait_state(LinkDown, 1200, "replay limit");
+  state_expect(LinkDown, 3, "replay limit");
+  counter_expect(CntReplays, 7, "REPLAYS");
+endtask
+
+// A start word with the symbol error flag makes one error and one NAC.
+task automatic test_symbol_start();
+  bit [31:0] crc_errors, ctrl_errors, frame_errors;
+  start_link();
+  fault_next(KindStart, FaultSymbol);
+  peer_queue_packet(200);
+  drain();
+  wait_cycles(200);
+  read_counter(CntCrcErrors, crc_errors);
+  read_counter(CntCtrlErrors, ctrl_errors);
+  read_counter(CntFrameErrors, frame_errors);
+  check(
+      crc_errors == 1 && ctrl_errors == 0 && frame_errors == 0
+        || crc_errors == 0 && ctrl_errors == 1 && frame_errors == 1,
+      $sformatf(
+      "CRC_ERRORS %0d, CTRL_ERRORS %0d and FRAME_ERRORS %0d for a flagged start word",
+      crc_errors,
+      ctrl_errors,
+      frame_errors
+      ));
+  note($sformatf(
+       "flagged start word: CRC_ERRORS %0d, CTRL_ERRORS %0d, FRAME_ERRORS %0d",
+       crc_errors,
+       ctrl_errors,
+       frame_errors
+       ));
+  check(seen_nacs == 1, $sformatf("%0d NACs for a flagged start word", seen_nacs));
+  finish_checks();
+endtask
+
 // DISPATCH
 // Each test runs in a process of its own. Verilator inlines every task that
 // waits into its caller, and one process calling every test grew too large to
@@ -1280,6 +1339,8 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(registers)
 `TB_LINK_PEER_TEST(reset_peer)
 `TB_LINK_PEER_TEST(down_tx_partial)
+`TB_LINK_PEER_TEST(replay_progress)
+`TB_LINK_PEER_TEST(symbol_start)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1319,6 +1380,8 @@ function automatic bit test_known(string name);
     "registers": return 1'b1;
     "reset_peer": return 1'b1;
     "down_tx_partial": return 1'b1;
+    "replay_progress": return 1'b1;
+    "symbol_start": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
