@@ -62,8 +62,13 @@ module tb_link_bridge #(
   // SETTINGS
   int unsigned max_payload = 256;
   int unsigned afc_frames = 4;
+  int unsigned nac_timer = 512;
+  int unsigned replay_timer = 1024;
+  int unsigned replay_limit = 4;
   int unsigned ready_low_percent = 0;
   bit errors_on;
+  int unsigned fault_ppm = 150;              // corrupted and dropped words, per million each
+  int unsigned frame_one_in = 100;           // data frames, one in this many corrupted
 
   tb_link_score to_device = new("link to device");
   tb_link_score to_host = new("link to engine");
@@ -76,8 +81,13 @@ module tb_link_bridge #(
     #1 rst_n = 1'b0;
     void'($value$plusargs("LINK_MAX_PAYLOAD=%d", max_payload));
     void'($value$plusargs("LINK_AFC_FRAMES=%d", afc_frames));
+    void'($value$plusargs("LINK_NAC_TIMER=%d", nac_timer));
+    void'($value$plusargs("LINK_REPLAY_TIMER=%d", replay_timer));
+    void'($value$plusargs("LINK_REPLAY_LIMIT=%d", replay_limit));
     void'($value$plusargs("LINK_READY_LOW=%d", ready_low_percent));
     errors_on = $test$plusargs("LINK_ERRORS");
+    void'($value$plusargs("LINK_FAULT_PPM=%d", fault_ppm));
+    void'($value$plusargs("LINK_FRAME_ONE_IN=%d", frame_one_in));
     to_device.max_payload = max_payload;
     to_host.max_payload = max_payload;
   end
@@ -302,9 +312,15 @@ module tb_link_bridge #(
       expect_read(side, RegMaxPayload, 32'd256, 32'hFFFF_FFFF, "MAX_PAYLOAD");
       reg_write(side, RegMaxPayload, max_payload);
       reg_write(side, RegAfcFrames, afc_frames);
+      reg_write(side, RegNacTimer, nac_timer);
+      reg_write(side, RegReplayTimer, replay_timer);
+      reg_write(side, RegReplayLimit, replay_limit);
       reg_write(side, RegIntEnable, WatchedCauses);
       expect_read(side, RegMaxPayload, max_payload, 32'h1FF, "MAX_PAYLOAD");
       expect_read(side, RegAfcFrames, afc_frames, 32'h1F, "AFC_FRAMES");
+      expect_read(side, RegNacTimer, nac_timer, 32'hFFFF, "NAC_TIMER");
+      expect_read(side, RegReplayTimer, replay_timer, 32'hFFFF, "REPLAY_TIMER");
+      expect_read(side, RegReplayLimit, replay_limit, 32'hF, "REPLAY_LIMIT");
       expect_read(side, RegIntEnable, WatchedCauses, 32'hFF, "INT_ENABLE");
     end
 
@@ -346,20 +362,20 @@ module tb_link_bridge #(
     end
 
     if (errors_on) begin
-      u_channel_down.corrupt_ppm = 30;
-      u_channel_down.drop_ppm = 30;
-      u_channel_down.ctrl_flip_ppm = 10;
-      u_channel_down.symbol_ppm = 10;
-      u_channel_down.frame_one_in = 400;
-      u_channel_up.corrupt_ppm = 30;
-      u_channel_up.drop_ppm = 30;
-      u_channel_up.ctrl_flip_ppm = 10;
-      u_channel_up.symbol_ppm = 10;
-      u_channel_up.frame_one_in = 400;
+      u_channel_down.corrupt_ppm = fault_ppm;
+      u_channel_down.drop_ppm = fault_ppm;
+      u_channel_down.ctrl_flip_ppm = fault_ppm / 4;
+      u_channel_down.symbol_ppm = fault_ppm / 4;
+      u_channel_down.frame_one_in = frame_one_in;
+      u_channel_up.corrupt_ppm = fault_ppm;
+      u_channel_up.drop_ppm = fault_ppm;
+      u_channel_up.ctrl_flip_ppm = fault_ppm / 4;
+      u_channel_up.symbol_ppm = fault_ppm / 4;
+      u_channel_up.frame_one_in = frame_one_in;
     end
     up = 1'b1;
-    tb_log::info($sformatf("links up at cycle %0d, MAX_PAYLOAD %0d, AFC_FRAMES %0d, channel faults %s",
-                           cycle, max_payload, afc_frames, errors_on ? "on" : "off"));
+    tb_log::info($sformatf("links up at cycle %0d, MAX_PAYLOAD %0d, AFC_FRAMES %0d, NAC_TIMER %0d, REPLAY_TIMER %0d, channel faults %s",
+                           cycle, max_payload, afc_frames, nac_timer, replay_timer, errors_on ? "on" : "off"));
   endtask
 
   // END OF TEST
