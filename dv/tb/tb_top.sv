@@ -181,6 +181,11 @@ module tb_top;
     tb_log::verbose = $test$plusargs("VERBOSE");
     g_cfg = new(seed);
     if (name == "rw_random" || name == "rw_one_queue") g_cfg.watchdog_cycles = 3_000_000;
+`ifdef TB_OVER_LINK
+    // The perf tests assert the engine's own latency and throughput, which the
+    // link's latency would break, so they are refused here.
+    if (name.len() > 5 && name.substr(0, 4) == "perf_") $fatal(1, "test %s is not run over the link", name);
+`endif
     if ($value$plusargs("WATCHDOG=%d", limit)) g_cfg.watchdog_cycles = limit;
     if (name.len() > 5 && name.substr(0, 4) == "perf_") begin
       perf = new(ctl, seed);
