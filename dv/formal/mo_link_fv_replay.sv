@@ -2,7 +2,7 @@
 module mo_link_fv_replay
   import mo_link_pkg::*;
 #(
-    parameter mo_link_cfg_t Cfg = MoLinkSmallCfg
+    parameter mo_link_cfg_t Cfg = '{BufWords: 64, TableDepth: 4, RxFrames: 8}
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -323,26 +323,49 @@ module mo_link_fv_replay
   localparam int unsigned RingDepth = 3;
   localparam int unsigned Stages = RingDepth + 3;
 
-  logic [       2:0] open_frames;
-  logic [Stages-1:0] stage_valid;  // oldest first: output register, ring, stage C, stage B
-  logic [Stages-1:0] stage_start;
-  logic [Stages-1:0] stage_end;
-  logic              order_ok;
+  typedef struct packed {
+    logic [WordWidth-1:0] word;
+    logic                 ctrl;
+    logic                 frame_end;
+  } queue_word_t;
+
+  logic                        head_valid;
+  queue_word_t                 head;
+  queue_word_t [RingDepth-1:0] ring;
+  logic        [          1:0] ring_rd;
+  logic        [          1:0] ring_wr;
+  logic        [          2:0] ring_count;
+  logic        [          2:0] queue_count;
+  queue_word_t [RingDepth-1:0] ring_in_order;
+  logic        [          2:0] open_frames;
+  logic        [   Stages-1:0] stage_valid;  // oldest first: head, ring, stage C, stage B
+  logic        [   Stages-1:0] stage_start;
+  logic        [   Stages-1:0] stage_end;
+  logic                        order_ok;
+
+  assign head_valid  = u_sender.u_out_queue.out_valid_q;
+  assign head        = u_sender.u_out_queue.gen_output_stage.out_data_q;
+  assign ring_rd     = u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q;
+  assign ring_wr     = u_sender.u_out_queue.gen_output_stage.gen_ring.wr_ptr_q;
+  assign ring_count  = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q;
+  assign queue_count = u_sender.u_out_queue.count_q;
+
+  for (genvar k = 0; k < RingDepth; k++) begin : gen_ring
+    logic [2:0] index;
+
+    assign ring[k] = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[k];
+    assign index = 3'(ring_rd) + 3'(k);
+    assign ring_in_order[k] = ring[(index>=3'(RingDepth))?index-3'(RingDepth) : index];
+  end
 
   always_comb begin
-    stage_valid[0] = u_sender.u_out_queue.out_valid_q;
-    stage_start[0] = u_sender.u_out_queue.gen_output_stage.out_data_q.ctrl
-        && u_sender.u_out_queue.gen_output_stage.out_data_q.word[TypeLsb+:8] == TypeStart;
-    stage_end[0] = u_sender.u_out_queue.gen_output_stage.out_data_q.frame_end;
+    stage_valid[0] = head_valid;
+    stage_start[0] = head.ctrl && head.word[TypeLsb+:8] == TypeStart;
+    stage_end[0]   = head.frame_end;
     for (int k = 0; k < RingDepth; k++) begin
-      stage_valid[k+1] = k < int'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q);
-      stage_start[k+1] = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[
-          (int'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q) + k) % RingDepth].ctrl
-          && u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[
-          (int'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q) + k) % RingDepth]
-          .word[TypeLsb+:8] == TypeStart;
-      stage_end[k+1] = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[
-          (int'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q) + k) % RingDepth].frame_end;
+      stage_valid[k+1] = 3'(k) < ring_count;
+      stage_start[k+1] = ring_in_order[k].ctrl && ring_in_order[k].word[TypeLsb+:8] == TypeStart;
+      stage_end[k+1]   = ring_in_order[k].frame_end;
     end
     stage_valid[Stages-2] = u_sender.c_valid_q;
     stage_start[Stages-2] = u_sender.c_kind_q == 2'd1;
@@ -356,14 +379,16 @@ module mo_link_fv_replay
   // read has its start word after the last end word.
   always_comb begin
     logic after_end;
-    after_end = 1'b0;
-    order_ok  = 1'b1;
+    after_end   = 1'b0;
+    order_ok    = 1'b1;
+    open_frames = 3'(u_sender.in_frame_q);
     for (int k = 0; k < Stages; k++) begin
       if (stage_valid[k] && stage_end[k]) begin
         if (after_end) begin
           order_ok = 1'b0;
         end
         after_end = 1'b1;
+        open_frames += 3'd1;
       end else if (stage_valid[k] && stage_start[k]) begin
         after_end = 1'b0;
       end
@@ -374,36 +399,24 @@ module mo_link_fv_replay
   end
 
   always_comb begin
-    open_frames = 3'(u_sender.in_frame_q);
-    open_frames += 3'(u_sender.b_valid_q && u_sender.b_kind_q == 2'd3);
-    open_frames += 3'(u_sender.c_valid_q && u_sender.c_kind_q == 2'd3);
-    open_frames += 3'(u_sender.u_out_queue.out_valid_q
-                      && u_sender.u_out_queue.gen_output_stage.out_data_q.frame_end);
-    for (int k = 0; k < RingDepth; k++) begin
-      if (k < int'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q)) begin
-        open_frames += 3'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[
-            (int'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q) + k) % RingDepth].frame_end);
-      end
-    end
-  end
-
-  always_comb begin
     if (rst_ni) begin
       open_count : assert (3'(u_sender.frames_open_q) == open_frames);
       stage_order : assert (order_ok);
-      stage_room :
-      assert (32'(u_sender.queue_count) + 32'(u_sender.b_valid_q) + 32'(u_sender.c_valid_q) <= 4);
+      if (u_sender.b_valid_q && u_sender.b_kind_q != 2'd2) begin
+        stage_b_word :
+        assert ((u_sender.b_kind_q == 2'd1) == (u_sender.b_word_q[TypeLsb+:8] == TypeStart));
+      end
+      if (u_sender.c_valid_q && u_sender.c_kind_q != 2'd2 && u_sender.c_kind_q != 2'd3) begin
+        stage_c_word :
+        assert ((u_sender.c_kind_q == 2'd1) == (u_sender.c_word_q[TypeLsb+:8] == TypeStart));
+      end
+      stage_room : assert (queue_count + 3'(u_sender.b_valid_q) + 3'(u_sender.c_valid_q) <= 3'd4);
       queue_shape :
-      assert (32'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q) <= RingDepth
-              && 32'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q) < RingDepth
-              && 32'(u_sender.u_out_queue.gen_output_stage.gen_ring.wr_ptr_q)
-                 == (32'(u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q)
-                     + 32'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q)) % RingDepth
-              && u_sender.u_out_queue.count_q
-                 == 3'(u_sender.u_out_queue.out_valid_q)
-                    + 3'(u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q)
-              && (u_sender.u_out_queue.out_valid_q
-                  || u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q == '0));
+      assert (ring_count <= 3'(RingDepth) && ring_rd < 2'(RingDepth) && ring_wr < 2'(RingDepth)
+              && 3'(ring_wr) == ((3'(ring_rd) + ring_count >= 3'(RingDepth))
+                                 ? 3'(ring_rd) + ring_count - 3'(RingDepth)
+                                 : 3'(ring_rd) + ring_count)
+              && queue_count == 3'(head_valid) + ring_count && (head_valid || ring_count == '0));
       live_match : assert (u_check.live_q == active);
       counts_match :
       assert (u_check.push_count_q == u_sender.push_seq_q
@@ -425,6 +438,7 @@ module mo_link_fv_replay
               && u_sender.unacked_q == 8'(u_sender.next_new_q - u_sender.ack_q)
               && 8'(u_sender.ack_q - u_sender.free_q) <= 8'(u_sender.next_new_q - u_sender.free_q)
               && 8'(u_sender.next_new_q - u_sender.free_q) <= u_sender.count_q);
+      one_received : assert (!(u_sender.rx_afc_q && u_sender.rx_nac_q));
       copies :
       assert (u_sender.next_new_less_q == u_sender.next_new_q - 1'b1
               && u_sender.ack_less_q == u_sender.ack_q - 1'b1
@@ -435,7 +449,8 @@ module mo_link_fv_replay
                 && u_sender.count_q < 8'(Cfg.TableDepth));
       end
       if (u_sender.replay_active_q) begin
-        replay_not_new : assert (u_sender.replay_ptr_q != u_sender.next_new_q);
+        replay_sent :
+        assert (8'(u_sender.replay_ptr_q - u_sender.free_q) < 8'(u_sender.next_new_q - u_sender.free_q));
       end
       if (u_sender.look_exists_q) begin
         look_held :

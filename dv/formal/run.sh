@@ -22,16 +22,22 @@ done
 jobs=(
   "tm_retire prove"
   "seg_fetch prove"
+  "link_replay prove"
   "cpl_once prove"
+  "link_credit prove"
   "tx_bytes prove"
   "seg_offer prove"
+  "link_order prove"
   "tag_live prove"
   "tm_retire cover"
   "tag_live cover"
   "seg_fetch cover"
+  "link_replay cover"
   "seg_offer cover"
   "tx_bytes cover"
+  "link_credit cover"
   "cpl_once cover"
+  "link_order cover"
 )
 
 # A job that fails on purpose keeps its line here with the reason, and the run

@@ -1,0 +1,203 @@
+Link verification
+=================
+
+Formal proofs
+-------------
+
+We prove three properties of the link block with SymbiYosys, each on the
+smallest group of units that holds it. The commit order and credit proofs run
+at ``mo_link_pkg::MoLinkSmallCfg`` (64-word buffers, an 8-entry frame table and
+8 receive frames). The replay buffer proof keeps the 64-word buffers and cuts
+the frame table to 4 entries.
+
+Each harness in ``dv/formal`` instantiates its units, a free model of the link
+state (``mo_link_fv_state``) in place of the link control, and a checker
+module that keeps the bookkeeping of its property. Every input is free unless
+an assumption below restricts it. The checker modules are shared with
+simulation. Built for a proof (``FORMAL`` defined) they hold immediate
+assertions and the assumptions of the harness, and otherwise they hold the same
+properties as concurrent assertions and check the assumptions as assertions.
+
+The state model moves from Down to Init, from Init to Up or Down and from Up to
+Down whenever the solver asks, and drives the session and down pulses and
+``session_afc`` as the control unit does. It keeps the rules that the units
+rely on:
+
+- Down to Init only while the sender is not busy, and never in the cycle of
+  the down pulse;
+- Init to Up only once the peer has been heard.
+
+It does not follow protocol errors or the replay limit, so the link may stay
+up after either, and the proofs cover that as well.
+
+``make formal`` runs the three proofs and their cover jobs beside the
+engine's, as described in the engine's verification notes. Each harness has
+cover statements that show its antecedents can happen.
+
+Properties
+~~~~~~~~~~
+
+Every proof is unbounded, by k-induction with the depth given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Job
+     - Units
+     - Engine
+     - Time
+   * - The receiver commits a frame only in Up, and only when a frame with
+       the next number of the session, a start word, as many payload words as
+       its byte count needs, an end word and no symbol error has ended since
+       the last commit. The commit carries that frame's byte count and packet
+       flags, and the expected number follows the commits.
+     - ``link_order``
+     - ``mo_link_receiver``
+     - k-induction, depth 4, bitwuzla
+     - 19 s
+   * - The charge of committed frames not yet freed never exceeds the receive
+       buffer
+     - ``link_order``
+     - ``mo_link_receiver``
+     - same job
+     - same job
+   * - The sender chooses a new frame only in a session that has been up,
+       after an AFC of the session, and only when its charge fits the last
+       limit received less the charge of the new frames before it. Every frame
+       chosen carries a number at most the table depth behind the next new
+       number.
+     - ``link_credit``
+     - ``mo_link_sender``
+     - k-induction, depth 3, bitwuzla
+     - 55 s
+   * - The framer writes a replay buffer word only when no frame holds it and
+       pushes only frames whose words it has written. The sender reads only
+       words of frames it holds, or after a link down those of the frame it is
+       finishing. It sends only pushed frames, and frees them in order, each
+       with its own word count and only after a session AFC has covered it.
+     - ``link_replay``
+     - ``mo_link_framer``, ``mo_link_sender``
+     - see below
+     - see below
+
+An AFC covers a frame when it names a number from that frame to the newest
+frame sent, and the checker counts it only then. The sender counts a frame as
+sent once it has chosen it, and the checker does the same in the proof.
+
+Where the checkers watch
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the proofs the credit and replay checkers see a start word in the cycle the
+sender chooses it (its ``take_frame``), and the order checker sees each word
+at the receiver's decode stage, two registers after the port. The sender's
+output queue and the receiver's input registers only delay words in order,
+and watching at the ports would need invariants of their contents as well.
+In simulation the checkers watch the ports.
+
+The order proof leaves the CRC-32 out of the good frame and holds payload
+words at zero. The solver could not show the checker's CRC network equal to
+the receiver's in useful time, and payload words reach the commit only
+through the CRC, which the end word can still make good or bad. Simulation
+checks the CRC.
+
+Invariants
+~~~~~~~~~~
+
+The harnesses carry assertions about the internal state of their units, which
+are proved along with the properties and keep the induction to states that
+reset can reach. They name signals inside the units by hierarchical reference,
+so a change to a unit may need its harness changed with it, and the proof
+then fails rather than passing silently. The word kinds of the sender's
+pipeline stages are compared by value (control 0, start 1, payload 2, end 3),
+because the proof front end does not take enumeration constants through a
+hierarchical reference.
+
+- ``link_order`` ties the checker's open frame to the receiver's framing
+  stage, its newest queued frame to the end check stage and a queued frame to
+  the result stage, and the receiver's free space to the buffer size less the
+  charge held and the charge reserved by frames being written, checked or
+  committed. The free space trails these by the cycle in which the receiver
+  sums its changes.
+- ``link_credit`` ties the checker's counts to the sender's next number and
+  charge, and its limit to the sender's limit and to a received limit still
+  in the sender's input register. The credit left trails the limit and the
+  charge by a cycle, and a frame chosen in that cycle keeps the sender inside
+  the frame until it is exact.
+- ``link_replay`` places every word of the framer's ring, from its oldest
+  word, in the frames held by the sender (the one being freed first), the
+  frame waiting to be pushed and the open frame, with the frame table's
+  addresses following one another. It counts the sender's open frames against
+  the end words in its stages and output queue, and requires a start word
+  between any two end words there.
+
+Assumptions
+~~~~~~~~~~~
+
+Every harness starts in reset, and reset is free afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Jobs
+     - Checked by
+   * - The link state follows the rules of the state model above
+     - all
+     - ``no_down_to_up_a``, ``no_up_to_init_a``, ``no_init_after_down_a``,
+       ``init_sender_idle_a``, ``session_afc_a`` in ``mo_link_ctl``
+   * - Delivery frees 8 to 32 words of charge at a time, and no more than is
+       held
+     - ``link_order``
+     - ``free_held_a``
+   * - Every session AFC carries a limit less than 2^15 above the charge sent,
+       and limits never move back
+     - ``link_credit``
+     - ``peer_credit_a`` for the first part. A limit that moves back is a
+       protocol error, which ends the session
+   * - A frame descriptor comes only in Up, holds 1 to ``MAX_PAYLOAD`` bytes
+       and waits until taken unless the link goes down
+     - ``link_credit``
+     - ``push_stable_a`` in ``mo_link_sender``, and the framer itself in
+       ``link_replay``
+   * - One good control word at a time and none in Down, INIT requested only
+       in Init and NAC only in Up
+     - ``link_credit``, ``link_replay``
+     - ``ctrl_one_kind_a``, ``ctrl_not_in_down_a`` in ``mo_link_receiver``,
+       ``init_request_state_a``, ``nac_request_state_a`` in ``mo_link_ctl``
+   * - Settings hold for the whole trace and lie in the ranges of the
+       register map
+     - ``link_credit``, ``link_replay``
+     - not checked, settings are written only while the block is disabled
+   * - An upper beat is held until taken
+     - ``link_replay``
+     - ``up_stable_a`` in ``mo_link_framer``
+
+Payload words are held at zero in the transmit proofs as well (replay buffer
+read data and upper data). Neither the sender's nor the framer's control
+depends on them, so this only removes data from the proof.
+
+Simulation
+~~~~~~~~~~
+
+``dv/formal/mo_link_fv_props.sv`` binds the three checkers into every
+``mo_link`` at the configuration under test. It watches the PHY ports, the
+frame descriptors, the replay buffer ports, the receiver's commits and the
+received control words, and follows every replay buffer word at once. The
+order checker there includes the CRC-32. A link testbench lists the three
+checker files and ``mo_link_fv_props.sv`` after the design.
+
+At the port the replay checker counts a frame as sent when its start word is
+offered, a few cycles after the sender has chosen it. An AFC naming a frame
+in that gap is taken by the sender and ignored by the checker, which would
+then report the frame's free. Only a faulty peer can send such an AFC.
+
+Not proved
+~~~~~~~~~~
+
+- Payload values and the CRCs, which simulation checks.
+- That frames received in Init are dropped. The order proof shows only that
+  nothing is committed outside Up.
+- Delivery, the link control and the register file.
+- Progress, such as the replay of a lost frame or the return of credit.
+- The default configuration, which is checked in simulation only.
