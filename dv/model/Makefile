@@ -25,9 +25,10 @@ pipe_recovery_edits   := Segments=1
 link_traffic_model    := link_protocol
 link_traffic_edits    := ResetBudget=0
 link_reset_model      := link_protocol
-link_reset_edits      :=
+link_reset_edits      := NumPackets=1
 link_two_way_model    := link_protocol
-link_two_way_edits    := Senders=2 NumPackets=1 Window=2 ResetBudget=0
+link_two_way_edits    := Senders=2 NumPackets=1 PacketFrames=1 Window=2 \
+                         ResetBudget=0
 link_bringup_model    := link_protocol
 link_bringup_edits    := NumPackets=1 REFRESH=false CHECK_DRAIN=false
 
@@ -53,7 +54,16 @@ CEX := \
   esc_two_tags_expire_together:pipe_recovery:FIX_STICKY_EXPIRED=false \
   tm_lu_reset_command_on_wire:pipe_recovery:SENT_AT=0 \
   tm_lu_reset_command_offered:pipe_recovery:SENT_AT=1 \
-  tm_walk_join_mid_pass:pipe_recovery:FIX_JOIN_WALK=false
+  tm_walk_join_mid_pass:pipe_recovery:FIX_JOIN_WALK=false \
+  link_restart_stale_pairing:link_reset:FIX_PHASE_ECHO=false \
+  link_peer_restart_unseen:link_reset:FIX_DOWN_ON_INIT=false \
+  link_bringup_lost_init:link_bringup:FIX_AFC_ON_UP=false \
+  link_first_credit_from_init:link_traffic:FIX_WAIT_FOR_AFC=false \
+  link_down_partial_packet:link_traffic:FIX_RX_FLUSH=false \
+  link_down_tail_after_cut:link_traffic:FIX_FIRST_FLAG=false \
+  link_afc_at_session_start:link_traffic:FIX_AFC_RANGE=false \
+  link_nac_names_next_frame:link_traffic:FIX_NAC_RANGE=false \
+  link_credit_overrun:link_traffic:FIX_CREDIT_CHECK=false
 
 .PHONY: model counterexamples check-tools clean
 
@@ -106,21 +116,29 @@ $(BUILD)/%.pass: $(MODELS) $(SRC)/Makefile
 	  "$$(cat $(BUILD)/$*.seconds)" > $(BUILD)/$*.summary
 	@touch $@
 
-# A counterexample run passes only if the verifier reports an error, and
-# keeps the trace as the directed test's stimulus.
+# A counterexample run passes only if the verifier reports an error or a
+# violated liveness property, and keeps the trace as the directed test's
+# stimulus.
 $(BUILD)/cex/%.fail: $(MODELS) $(SRC)/Makefile
 	$(eval entry := $(filter $*:%,$(CEX)))
 	$(eval run := $(word 2,$(subst :, ,$(entry))))
 	$(eval edit := $(word 3,$(subst :, ,$(entry))))
 	$(call edit_model,$($(run)_model),$(BUILD)/cex/$*.m,$($(run)_edits) $(edit))
 	$(call build_and_run,$(BUILD)/cex/$*.m,$(BUILD)/cex/$*)
-	@if ! grep -q "error trace for" $(BUILD)/cex/$*.log; then \
+	@if ! grep -q "error trace for\|liveness property .* violated" $(BUILD)/cex/$*.log; then \
 	  echo "error: $* found no counterexample"; exit 1; fi
 	@if grep -A2 "error trace for" $(BUILD)/cex/$*.log | grep -q "undefined\|overflow"; then \
 	  echo "error: $* stopped on a model fault, not a property"; exit 1; fi
-	@sed -n '/error trace for/,/End of the error trace/p' $(BUILD)/cex/$*.log \
-	  > $(BUILD)/cex/$*.trace
-	@echo "$*: $$(sed -n '3p' $(BUILD)/cex/$*.trace | sed 's/^[[:space:]]*//')"
+	@if grep -q "error trace for" $(BUILD)/cex/$*.log; then \
+	  sed -n '/error trace for/,/End of the error trace/p' $(BUILD)/cex/$*.log \
+	    > $(BUILD)/cex/$*.trace; \
+	  line=3; \
+	else \
+	  sed -n '/liveness property .* violated/,/^=====/p' $(BUILD)/cex/$*.log \
+	    > $(BUILD)/cex/$*.trace; \
+	  line=1; \
+	fi; \
+	echo "$*: $$(sed -n "$${line}p" $(BUILD)/cex/$*.trace | sed 's/^[[:space:]]*//')"
 	@touch $@
 
 clean:

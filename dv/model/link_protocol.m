@@ -12,6 +12,7 @@ const
   ReplayLimit: 1;
   ResetBudget: 1;       -- resets of either end in one run
   Senders: 1;           -- ends 0 to Senders-1 take packets
+  PhaseSpace: 2;        -- Init phase numbers modulo this
 
   -- The refresh is an AFC that an end that is up may send at any time. The
   -- bring-up run leaves it out and checks only that both ends come up.
@@ -19,6 +20,7 @@ const
   CHECK_DRAIN: true;    -- every taken packet is delivered or discarded
 
   FIX_HEARD_AFTER_INIT: true;  -- only a peer INIT after our first one counts
+  FIX_PHASE_ECHO: true;        -- INIT and AFC echo the peer's Init phase
   FIX_AFC_ON_UP: true;         -- AFC on going up and for a flagged INIT in Up
   FIX_WAIT_FOR_AFC: true;      -- no data frame before an AFC of the session
   FIX_DOWN_ON_INIT: true;      -- INIT without heard in Up takes the link down
@@ -44,6 +46,7 @@ type
   ChannelIdx: 0..ChannelDepth-1;
   ChannelCount: 0..ChannelDepth;
   Replays: 0..ReplayLimit;
+  Phase: 0..PhaseSpace-1;
 
   LinkState: enum { Down, Init, Up };
   WordKind: enum { WordFrame, WordBadFrame, WordAfc, WordNac, WordInit };
@@ -60,6 +63,8 @@ type
     frame: Frame;
     limit: Credit;
     heard: boolean;
+    phase: Phase;       -- INIT, sender's phase
+    echo: Phase;        -- INIT and AFC, phase of the peer heard
   end;
 
   Channel: record
@@ -74,6 +79,8 @@ type
     init_sent: boolean;
     heard: boolean;
     init_pending: boolean;
+    phase: Phase;
+    peer_phase: Phase;
 
     -- transmit
     oldest: Seq;
@@ -215,6 +222,7 @@ procedure ClearControl(e: Side);
 begin
   ends[e].init_sent := false;
   ends[e].heard := false;
+  undefine ends[e].peer_phase;
   ends[e].init_pending := false;
   ends[e].nac_outstanding := false;
   ends[e].nac_pending := false;
@@ -263,17 +271,22 @@ begin
   ends[e].rx_count := 0;
   ClearControl(e);
   ends[e].state := Down;
+  ends[e].phase := 0;
 end;
 
 procedure StartSession(e: Side);
 begin
   ends[e].state := Init;
+  if FIX_PHASE_ECHO then
+    ends[e].phase := (ends[e].phase + 1) % PhaseSpace;
+  endif;
   ends[e].oldest := 0;
   ends[e].charged := 0;
   ends[e].expected := 0;
   ends[e].limit := BufferFrames - ends[e].rx_count;
   ends[e].init_sent := false;
   ends[e].heard := false;
+  undefine ends[e].peer_phase;
   ends[e].init_pending := true;
 end;
 
@@ -405,7 +418,7 @@ procedure ReceiveFrame(e: Side; w: Word);
 var back: Seq;
 begin
   if w.seq = ends[e].expected then
-    assert ends[e].rx_count < BufferFrames "receive buffer overflow";
+    assert ends[e].rx_count < BufferFrames "frame committed with the receive buffer full";
     ends[e].rx[ends[e].rx_count] := w.frame;
     ends[e].rx_count := ends[e].rx_count + 1;
     ends[e].expected := SeqAdd(ends[e].expected, 1);
@@ -428,12 +441,15 @@ end;
 procedure ReceiveInit(e: Side; w: Word);
 begin
   if ends[e].state = Up then
-    if w.heard then
+    if !w.heard
+       | (FIX_PHASE_ECHO & w.phase != ends[e].peer_phase) then
+      if FIX_DOWN_ON_INIT then
+        GoDown(e);
+      endif;
+    elsif !FIX_PHASE_ECHO | w.echo = ends[e].phase then
       if FIX_AFC_ON_UP then
         ends[e].afc_pending := true;
       endif;
-    elsif FIX_DOWN_ON_INIT then
-      GoDown(e);
     endif;
     return;
   endif;
@@ -441,12 +457,22 @@ begin
   if !ends[e].init_sent & FIX_HEARD_AFTER_INIT then
     return;
   endif;
-  if !ends[e].heard then
+  if !ends[e].heard
+     | (FIX_PHASE_ECHO & w.phase != ends[e].peer_phase) then
     ends[e].heard := true;
     ends[e].init_pending := true;
+    if FIX_PHASE_ECHO then
+      ends[e].peer_phase := w.phase;
+    endif;
   endif;
-  if w.heard then
+  -- Without the wait for an AFC the first limit would be the buffer size
+  -- that the peer's INIT carries.
+  if w.heard & (!FIX_PHASE_ECHO | w.echo = ends[e].phase) then
     GoUp(e);
+    if !FIX_WAIT_FOR_AFC then
+      ends[e].afc_seen := true;
+      ends[e].peer_limit := BufferFrames;
+    endif;
   endif;
 end;
 
@@ -459,7 +485,8 @@ begin
   case Init:
     if w.kind = WordInit then
       ReceiveInit(e, w);
-    elsif w.kind = WordAfc & ends[e].heard then
+    elsif w.kind = WordAfc & ends[e].heard
+          & (!FIX_PHASE_ECHO | w.echo = ends[e].phase) then
       GoUp(e);
       ReceiveAfc(e, w);
     endif;
@@ -494,6 +521,7 @@ begin
     ends[e].no_progress := 0;
     ends[e].rx_count := 0;
     ends[e].upper_open := false;
+    ends[e].phase := 0;
     ClearControl(e);
     StartSession(e);
 
@@ -591,9 +619,9 @@ ruleset e: Side do
     channel[Peer(e)].count < ChannelDepth
     & (ends[e].init_pending | ends[e].nac_pending | ends[e].afc_pending
        | ends[e].replaying
-       | (ends[e].state = Up & (ends[e].afc_seen | !FIX_WAIT_FOR_AFC)
+       | (ends[e].state = Up & ends[e].afc_seen
           & ends[e].sent_count < ends[e].table_count
-          & (!ends[e].afc_seen | !FIX_CREDIT_CHECK
+          & (!FIX_CREDIT_CHECK
              | CreditDiff(ends[e].peer_limit, ends[e].charged) > 0)))
   ==>
   var w: Word;
@@ -603,6 +631,12 @@ ruleset e: Side do
     if ends[e].init_pending then
       w.kind := WordInit;
       w.heard := ends[e].heard;
+      if FIX_PHASE_ECHO then
+        w.phase := ends[e].phase;
+        if ends[e].heard then
+          w.echo := ends[e].peer_phase;
+        endif;
+      endif;
       ends[e].init_sent := true;
       ends[e].init_pending := false;
     elsif ends[e].nac_pending then
@@ -613,6 +647,9 @@ ruleset e: Side do
       w.kind := WordAfc;
       w.seq := SeqAdd(ends[e].expected, SeqSpace - 1);
       w.limit := ends[e].limit;
+      if FIX_PHASE_ECHO then
+        w.echo := ends[e].peer_phase;
+      endif;
       ends[e].afc_pending := false;
       ends[e].unreported := false;
     elsif ends[e].replaying then
