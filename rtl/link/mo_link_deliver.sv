@@ -79,9 +79,11 @@ module mo_link_deliver
   endfunction
 
   logic close_all;  // a packet's last frame is committed
+  logic drop_open;  // the flush drops frames of a packet left open
   logic cut;
 
   assign close_all = commit_valid_i && commit_last_i;
+  assign drop_open = flush_i && (tail_frames_i != '0);
 
   // FRAME RING
   // Every committed frame holds a slot until its charge is freed. The reader
@@ -157,7 +159,7 @@ module mo_link_deliver
       if (close_all) begin
         slot_open_q <= '0;
       end
-      if (cut) begin
+      if (drop_open) begin
         slot_dropped_q <= slot_dropped_q | slot_open_q;
         slot_open_q    <= '0;
       end
@@ -329,7 +331,7 @@ module mo_link_deliver
 
   // A packet is cut only where the reader is inside it. The beat on offer is
   // kept, and later beats of the packet are removed.
-  assign cut = flush_i && (tail_frames_i != '0) && cur_open_q;
+  assign cut = drop_open && cur_open_q;
 
   always_comb begin
     kept_count = out_count_q;

@@ -139,6 +139,11 @@ module mo_link_receiver
   buf_addr_t           wr_ptr_q;  // end of the committed words
   buf_addr_t           wr_cursor_q;  // next word of the frame being written
   credit_t             free_q;  // charge units not committed or reserved
+  logic                start_return_q;  // space was given back as this frame started
+  logic                start_late_q;
+  credit_t             need_early_q;
+  credit_t             need_late_q;
+  credit_t             need;
   logic                commit_fire;
   logic                commit_drop;
   logic                live;
@@ -178,7 +183,16 @@ module mo_link_receiver
 
   // The previous frame may commit in this very cycle, so both numbers are compared.
   assign seq_hit = commit_fire ? (frame_seq_q == expected_plus_q) : (frame_seq_q == expected_q);
-  assign fits = credit_t'(frame_charge_q) <= free_q;
+  // Space given back in the cycle of the start word reaches free_q a cycle
+  // after the first payload word, so the charge less that space is checked.
+  always_comb begin
+    need = credit_t'(frame_charge_q);
+    if (start_return_q) begin
+      need = start_late_q ? need_late_q : need_early_q;
+    end
+  end
+
+  assign fits = need[CreditWidth-1] || (need <= free_q);
 
   assign write_start = first_payload && frame_up_q && (state_i == LinkUp) && !frame_sym_q
                        && !dec_err_q && seq_hit && fits;
@@ -528,11 +542,19 @@ module mo_link_receiver
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delta_q <= '0;
-      free_q  <= BufCharge;
+      delta_q        <= '0;
+      free_q         <= BufCharge;
+      start_return_q <= 1'b0;
+      start_late_q   <= 1'b0;
+      need_early_q   <= '0;
+      need_late_q    <= '0;
     end else begin
-      delta_q <= give_back + take;
-      free_q  <= free_q + delta_q;
+      delta_q        <= give_back + take;
+      free_q         <= free_q + delta_q;
+      start_return_q <= dec_start_q && (release_early || release_late);
+      start_late_q   <= release_late;
+      need_early_q   <= credit_t'(dec_charge_q) - credit_t'(frame_charge_q);
+      need_late_q    <= credit_t'(dec_charge_q) - credit_t'(chk_charge_q);
     end
   end
 
