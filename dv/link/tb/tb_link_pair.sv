@@ -126,6 +126,7 @@ module tb_link_pair;
   int unsigned afc_frames = 4;
   int unsigned replay_timer = 1024;
   int unsigned nac_timer = 512;
+  int unsigned replay_limit = 4;
   tb_link_rng rng;
   tb_link_model model[2];
   bit env_ready = 1'b0;  // models built, so the monitors may run
@@ -155,17 +156,27 @@ module tb_link_pair;
     logic next_last;
     logic next_valid;
 
+    logic [63:0] drive_data;
+    logic [7:0] drive_keep;
+    logic drive_last;
+    logic drive_valid;
+
+    assign up_tx_data[e]  = drive_data;
+    assign up_tx_keep[e]  = drive_keep;
+    assign up_tx_last[e]  = drive_last;
+    assign up_tx_valid[e] = drive_valid;
+
     always @(negedge clk or negedge end_reset_n[e]) begin
       if (!end_reset_n[e]) begin
-        up_tx_valid[e] <= 1'b0;
-        up_tx_data[e]  <= '0;
-        up_tx_keep[e]  <= '0;
-        up_tx_last[e]  <= 1'b0;
+        drive_valid <= 1'b0;
+        drive_data  <= '0;
+        drive_keep  <= '0;
+        drive_last  <= 1'b0;
       end else begin
-        up_tx_valid[e] <= next_valid;
-        up_tx_data[e]  <= next_data;
-        up_tx_keep[e]  <= next_keep;
-        up_tx_last[e]  <= next_last;
+        drive_valid <= next_valid;
+        drive_data  <= next_data;
+        drive_keep  <= next_keep;
+        drive_last  <= next_last;
       end
     end
 
@@ -280,9 +291,13 @@ module tb_link_pair;
   for (genvar e = 0; e < 2; e++) begin : g_sink
     logic next_ready;
 
+    logic drive_ready;
+
+    assign up_rx_ready[e] = drive_ready;
+
     always @(negedge clk or negedge end_reset_n[e]) begin
-      if (!end_reset_n[e]) up_rx_ready[e] <= 1'b0;
-      else up_rx_ready[e] <= next_ready;
+      if (!end_reset_n[e]) drive_ready <= 1'b0;
+      else drive_ready <= next_ready;
     end
 
     always @(posedge clk or negedge end_reset_n[e]) begin
@@ -494,6 +509,7 @@ module tb_link_pair;
     reg_write(e, RegAfcFrames, afc_frames);
     reg_write(e, RegNacTimer, nac_timer);
     reg_write(e, RegReplayTimer, replay_timer);
+    reg_write(e, RegReplayLimit, replay_limit);
     reg_write(e, RegIntEnable, (1 << CauseDown) | (1 << CauseProtocol));
     model[e].max_payload = payload;
   endtask
@@ -597,7 +613,8 @@ module tb_link_pair;
 
   // CHECKS AT REST
   task automatic check_at_rest();
-    logic [31:0] value [NumCounters];
+    logic [31:0] value[NumCounters];
+    longint unsigned afcs_before[2];
     logic [31:0] cause;
     repeat (1500) @(posedge clk);
     for (int e = 0; e < 2; e++) begin
@@ -605,9 +622,15 @@ module tb_link_pair;
       expect_reg(e, RegStatus, 32'h0000_0002, "STATUS");
       expect_reg(e, RegCredit, model[e].credit_at_rest(), "CREDIT");
       expect_reg(e, RegSeq, model[e].seq_at_rest(), "SEQ");
-      expect_reg(e, RegPeer, BufWords, "PEER");
+      tb_link_log::check(model[e].peer_buf_words == BufWords, $sformatf(
+                         "end %0d: INIT received with %0d words", e, model[e].peer_buf_words));
+      expect_reg(e, RegPeer, model[e].peer_buf_words, "PEER");
+      // Refresh AFCs go on at rest, so the AFC counters are held to the model
+      // counts from before and after the reads.
+      afcs_before = '{model[e].counters[ModelAfcsSent], model[e].counters[ModelAfcsReceived]};
+      repeat (4) @(posedge clk);
       for (int i = 0; i < NumCounters; i++) reg_read(e, RegCounters + 12'(4 * i), value[i]);
-      check_counters(e, value);
+      check_counters(e, value, afcs_before);
       reg_read(e, RegIntCause, cause);
       check_causes(e, cause, value);
       reg_write(e, RegIntCause, 32'hFF);
@@ -615,7 +638,8 @@ module tb_link_pair;
     end
   endtask
 
-  function automatic void check_counters(int unsigned e, logic [31:0] value[NumCounters]);
+  function automatic void check_counters(int unsigned e, logic [31:0] value[NumCounters],
+                                         longint unsigned afcs_before[2]);
     tb_link_model m = model[e];
     int unsigned ambiguous = m.start_symbol_frames;
     bit split_ok = 1'b0;
@@ -641,6 +665,13 @@ module tb_link_pair;
     for (int i = 0; i < NumCounters; i++) begin
       if (i == ModelReplays || i == ModelCrcErrors || i == ModelFrameErrors || i == ModelCtrlErrors)
         continue;
+      if (i == ModelAfcsSent || i == ModelAfcsReceived) begin
+        longint unsigned low = afcs_before[i==ModelAfcsReceived];
+        tb_link_log::check(
+            value[i] >= 32'(low) && value[i] <= 32'(m.counters[i]), $sformatf(
+            "end %0d: %s is %0d, expected %0d to %0d", e, names[i], value[i], low, m.counters[i]));
+        continue;
+      end
       tb_link_log::check(value[i] == 32'(m.counters[i]), $sformatf(
                          "end %0d: %s is %0d, expected %0d", e, names[i], value[i], m.counters[i]));
     end
@@ -771,8 +802,9 @@ module tb_link_pair;
     check_at_rest();
   endtask
 
-  // Steady window: from a quarter to three quarters of the new payload words
-  task automatic measure_throughput(longint unsigned total_words[2], output real ratio[2]);
+  // Measured between two shares of the new payload words, to leave out the start and the drain
+  task automatic measure_throughput(longint unsigned total_words[2], int unsigned from_percent,
+                                    int unsigned to_percent, output real ratio[2]);
     longint unsigned base[2];
     longint unsigned started[2];
     longint unsigned ended[2];
@@ -785,23 +817,25 @@ module tb_link_pair;
       @(posedge clk);
       for (int e = 0; e < 2; e++) begin
         longint unsigned done = new_payload_words[e] - base[e];
-        if (started[e] == 0 && done >= total_words[e] / 4) started[e] = cycle;
-        if (ended[e] == 0 && done >= total_words[e] * 3 / 4) ended[e] = cycle;
+        if (started[e] == 0 && done >= total_words[e] * from_percent / 100) started[e] = cycle;
+        if (ended[e] == 0 && done >= total_words[e] * to_percent / 100) ended[e] = cycle;
       end
       if (cycle > timeout_cycles) break;
     end
     for (int e = 0; e < 2; e++) begin
-      ratio[e] = ended[e] > started[e] ? real'(total_words[e] / 2) / real'(ended[e] - started[e]) : 0.0;
+      ratio[e] = ended[e] > started[e] ?
+          real'(total_words[e] * (to_percent - from_percent) / 100) / real'(ended[e] - started[e]) : 0.0;
     end
   endtask
 
-  task automatic throughput_phase(int unsigned packets, output real ratio[2]);
+  task automatic throughput_phase(int unsigned packets, int unsigned from_percent,
+                                  int unsigned to_percent, output real ratio[2]);
     longint unsigned words[2];
     for (int e = 0; e < 2; e++) begin
       queue_fixed(e, packets, 8192);
       words[e] = longint'(packets) * 1024;
     end
-    measure_throughput(words, ratio);
+    measure_throughput(words, from_percent, to_percent, ratio);
     wait_delivered(1_000_000);
   endtask
 
@@ -820,7 +854,7 @@ module tb_link_pair;
     afc_frames  = 4;
     steady_streams();
     bring_up();
-    throughput_phase(packets, ratio);
+    throughput_phase(packets, 25, 75, ratio);
     for (int e = 0; e < 2; e++) begin
       tb_link_log::info(
           $sformatf(
@@ -840,9 +874,9 @@ module tb_link_pair;
     void'($value$plusargs("PACKETS=%d", packets));
     steady_streams();
     bring_up();
-    throughput_phase(packets, clean);
+    throughput_phase(packets, 5, 95, clean);
     for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 1000);
-    throughput_phase(packets, lossy);
+    throughput_phase(packets, 5, 95, lossy);
     for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 0);
     corrupted = g_end[0].u_channel.frames_corrupted + g_end[1].u_channel.frames_corrupted;
     tb_link_log::check(corrupted > 0,
@@ -918,7 +952,7 @@ module tb_link_pair;
     repeat (2000) @(posedge clk);
     for (int i = 0; i < injections; i++) begin
       g_end[0].u_channel.fault_next(KindPayload, FaultCorrupt);
-      repeat (1500) @(posedge clk);
+      repeat (rng.range(1200, 1800)) @(posedge clk);
     end
     wait_delivered(1_000_000);
     reg_read(0, RegCounters + 12'(4 * ModelReplays), replays);
@@ -1205,11 +1239,15 @@ module tb_link_pair;
   // MAIN
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
+    tb_link_log::verbose = $test$plusargs("VERBOSE");
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($value$plusargs("MAX_PAYLOAD=%d", max_payload));
     void'($value$plusargs("PEER_MAX_PAYLOAD=%d", peer_max_payload));
     void'($value$plusargs("AFC_FRAMES=%d", afc_frames));
+    void'($value$plusargs("NAC_TIMER=%d", nac_timer));
+    void'($value$plusargs("REPLAY_TIMER=%d", replay_timer));
+    void'($value$plusargs("REPLAY_LIMIT=%d", replay_limit));
     rng = new(seed, 7);
     measure_latency = 1'b0;
     for (int e = 0; e < 2; e++) begin
@@ -1307,7 +1345,7 @@ module tb_link_pair;
   end
 
   // PORT ASSERTIONS
-  // Port copies per end, because the simulator takes no $stable of an array element
+  // Port copies per end for the concurrent assertions
   for (genvar e = 0; e < 2; e++) begin : g_assert
     wire [63:0] rx_data = up_rx_data[e];
     wire [7:0] rx_keep = up_rx_keep[e];
@@ -1322,7 +1360,7 @@ module tb_link_pair;
     wire interrupt = irq[e];
 
     // Held beats are compared with the values of the previous edge by hand,
-    // because the simulator gave wrong past values for the port copies above.
+    // because Verilator gave wrong past values for the port copies above.
     bit rx_stalled;
     bit tx_stalled;
     logic [63:0] rx_data_before;

@@ -5,6 +5,7 @@ int unsigned checks = 0;
 string test_name = "";
 int unsigned seed = 1;
 longint unsigned watchdog_cycles = 3_000_000;
+bit verbose = 1'b0;  // log every control word both ways
 longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
 localparam int KindStart = 0;
@@ -542,6 +543,9 @@ function automatic void note_driven(tb_link_peer_word word);
       word.data
   ));
   if (!dut_reset_n) return;
+  if (verbose)
+    note($sformatf(
+         "into the block: %s 0x%016x%s", kind_name(word.kind), word.data, good ? "" : " (bad)"));
   if (good) driven_good[word.kind]++;
   else driven_faulted[word.kind]++;
   case (word.kind)
@@ -587,6 +591,7 @@ always @(negedge clk)
 tb_link_peer_packet up_tx_queue[$];  // still to offer
 tb_link_peer_packet dut_tx_expect[$];  // taken whole, due at the peer in order
 int unsigned up_tx_gap_percent = 0;
+bit up_tx_odd_keep = 1'b0;
 int up_tx_offset = 0;  // next byte of the head packet
 int up_tx_packets_taken = 0;
 longint unsigned dut_session_cycle = 0;
@@ -613,6 +618,10 @@ function automatic void set_beat(tb_link_peer_packet packet, int offset);
   for (int i = 0; i < 8 && i < left; i++) up_tx_data[8*i+:8] = packet.bytes[offset+i];
   up_tx_last = left <= 8;
   up_tx_keep = (left >= 8) ? 8'hFF : 8'((1 << left) - 1);
+
+  // Keep is ignored before the last beat, and a last keep of zero carries eight bytes.
+  if (up_tx_odd_keep && left > 8) up_tx_keep = 8'(packet.id * 29 + offset * 7 + 3);
+  if (up_tx_odd_keep && left == 8 && packet.id % 2 == 1) up_tx_keep = 8'h00;
 endfunction
 
 always @(posedge clk) begin : take_tx
@@ -832,6 +841,7 @@ endfunction
 function automatic void observe_tx(bit [63:0] data, bit ctrl);
   int kind = word_kind(data, ctrl);
   bit lost = lose_afcs && kind == KindAfc;
+  if (verbose && ctrl) note($sformatf("from the block: %s 0x%016x", kind_name(kind), data));
   seen_words++;
   if (lose_action[kind] != FaultNone) begin
     if (lose_skip[kind] > 0) lose_skip[kind]--;
@@ -937,6 +947,12 @@ function automatic void dut_init(int buf_size, bit heard, bit lost);
     if (heard) begin
       check(dut_phase == DutInitHeard || init_driven_after_dut_init,
             "block claims to have heard the peer before any INIT reached it");
+      if (dut_phase == DutInitHeard && check_init_period && phy_tx_stall_percent == 0 && !phy_tx_hold)
+        check(since >= dut_init_timer - 2 && since <= dut_init_timer + 8, $sformatf(
+              "INIT with the heard flag resent after %0d cycles with INIT_TIMER %0d",
+              since,
+              dut_init_timer
+              ));
       dut_phase = DutInitHeard;
     end else if (check_init_period && phy_tx_stall_percent == 0 && !phy_tx_hold)
       check(since >= dut_init_timer - 2 && since <= dut_init_timer + 8, $sformatf(
@@ -1184,11 +1200,12 @@ task automatic dut_reset(int length = 5);
   dut_reset_n = 1'b0;
   dut_session_cycle = cycle;
 
-  // The upper side drops a packet it was in the middle of.
+  // The upper side drops the packets it was in the middle of, both ways.
   if (up_tx_offset != 0) begin
     void'(up_tx_queue.pop_front());
     up_tx_offset = 0;
   end
+  if (up_rx_current.size() > 0) deliver_upstream(1'b1);
   repeat (length) @(negedge clk);
   dut_phase = DutReset;
   dut_init_seen = 1'b0;
