@@ -225,8 +225,10 @@ boundary the sender picks, in this order:
 4. the next new frame, while the link is Up, an AFC of the session has been
    received, and the frame's charge fits the credit left.
 
-Every control word carries the values of the cycle it is offered in (the
-acknowledged number, credit limit, expected number and heard flag).
+Every control word carries the values (the acknowledged number, credit
+limit, expected number and heard flag) of the cycle in which the sender takes
+it for sending. It then waits at most behind the words already taken, of
+which there are at most four, while the PHY holds ready low.
 
 Acknowledgment and window
 ~~~~~~~~~~~~~~~~~~~~~~~~~
