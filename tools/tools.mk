@@ -289,3 +289,46 @@ link-ufshc-sim: sim-prepare
 	@$(PYTHON) dv/scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --logdir $(BUILD)/logs \
 	  --known $(LINK_UFSHC_KNOWN) $(if $(ONLY),--only $(ONLY)) --first 'poppy-link-ufshc/rw_random' \
 	  --suite poppy-link-ufshc $(LINK_UFSHC_TESTLIST) 0 '$(LINK_UFSHC_POPPY)'
+
+# LINK ENGINE: LAYOUT AND GATE-LEVEL TEST
+# The link top is small enough to be laid out whole, from the netlist of make
+# synth-link, and its routed netlist is checked against the RTL. Every step
+# runs even if an earlier one fails, where it has something to work on.
+.PHONY: pnr-link gate-test-link
+
+pnr-link:
+	@rm -rf $(BUILD)/pnr/mo_link $(EQUIV_DIR)/mo_link_routed && mkdir -p $(PNR_STEPS_DIR)
+	@log=$(PNR_STEPS_DIR)/mo_link.txt; : > $$log; failed=0; \
+	for step in "synth-link" "layout PNR_TOP=mo_link" "equiv-routed PNR_TOP=mo_link"; do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$step; then result=passed; else result=FAILED; failed=1; fi; \
+	  echo "mo_link $${step%% *} $$result $$(( $$(date +%s) - start )) s" | tee -a $$log; \
+	  [ $$result = passed ] || { [ "$${step%% *}" = layout ] && \
+	    [ -f $(BUILD)/pnr/mo_link/results/asap7/mo_link/base/6_final.v ]; } || break; \
+	done; \
+	exit $$failed
+
+# The pair bench runs two copies of the netlist of make synth-link in place of
+# the RTL, with every register unknown at the start.
+LINK_GATE_DIR = $(BUILD)/gate-link
+LINK_GATE_TEST ?= pair_random
+LINK_GATE_SEED ?= 1
+LINK_GATE_SIM = poppy sim -f $(LINK_GATE_DIR)/gate.f --top tb_link_pair --timescale 1ns/1ps -nospecify \
+  --error-exit 1 --seed $(LINK_GATE_SEED) +TEST=$(LINK_GATE_TEST) +SEED=$(LINK_GATE_SEED)
+
+gate-test-link:
+	@[ -f $(SYNTH_DIR)/mo_link/netlist.v ] || { echo "error: no netlist of mo_link; run make synth-link first"; exit 1; }
+	@for f in $(GATE_CELL_MODELS); do [ -f "$$f" ] || { echo "error: cell model $$f is missing"; exit 1; }; done
+	@rm -rf $(LINK_GATE_DIR) && mkdir -p $(LINK_GATE_DIR)
+	@sed 's/^module mo_link(/module mo_link_gates(/' $(SYNTH_DIR)/mo_link/netlist.v > $(LINK_GATE_DIR)/netlist.v
+	@grep -q '^module mo_link_gates(' $(LINK_GATE_DIR)/netlist.v || { echo "error: no mo_link module in the netlist"; exit 1; }
+	@printf '%s\n' $(MODEL_FILES) rtl/link/mo_link_pkg.sv $(LINK_TB_COMMON) $(LINK_TB_DIR)/tb_link_pair.sv \
+	  dv/gate/mo_link.sv $(LINK_GATE_DIR)/netlist.v $(GATE_CELL_MODELS) > $(LINK_GATE_DIR)/gate.f
+	@echo "gate-test-link: poppy $(LINK_GATE_TEST) seed $(LINK_GATE_SEED) on the netlist"
+	@start=$$(date +%s); rc=0; $(LINK_GATE_SIM) > $(LINK_GATE_DIR)/sim.log 2>&1 || rc=$$?; \
+	  echo "gate-test-link: simulator exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	  grep -E '^gate: |^TEST PASSED' $(LINK_GATE_DIR)/sim.log || true; \
+	  [ $$rc -eq 0 ] || { tail -30 $(LINK_GATE_DIR)/sim.log; echo "error: gate-level run failed"; exit 1; }; \
+	  grep -q '^TEST PASSED $(LINK_GATE_TEST)$$' $(LINK_GATE_DIR)/sim.log || { echo "error: no TEST PASSED line"; exit 1; }; \
+	  [ $$(grep -c '^gate: .*control outputs checked on [1-9][0-9]* cycles after reset, unknown on 0$$' \
+	    $(LINK_GATE_DIR)/sim.log) -eq 2 ] || { echo "error: link control outputs unknown or unchecked"; exit 1; }
