@@ -32,7 +32,9 @@ the link to Down. There is no other reset domain.
 
 A reset of one end alone is seen by the other end as a restart of its peer
 (see Link states). Packets in flight at that moment are lost on both sides and
-counted.
+counted. A reset of the block ends both upper streams where they stand, with
+no cut beat, so the upper side must treat its own reset or the block's as the
+end of any packet in progress.
 
 Ports
 -----
@@ -253,8 +255,10 @@ Replay
 
 - A NAC naming frame ``n`` replays from ``n`` to the newest frame sent.
 - When the replay timer runs out, the sender replays from the oldest
-  unacknowledged frame, also while a replay runs. The timer runs while any frame is unacknowledged, and
-  starts again at every AFC that frees a frame and at every replay start.
+  unacknowledged frame, also while a replay runs. The timer starts when a
+  frame becomes unacknowledged with none before it, runs while any frame is
+  unacknowledged, and starts again at every AFC that frees a frame and at
+  every replay start.
 - A NAC that arrives during a replay starts the replay again from its own
   number once the current frame ends. A NAC naming the frame that the running
   replay started from is ignored.
@@ -284,10 +288,12 @@ pointer. The end word then decides. A frame is in error when any of these
 holds:
 
 - its CRC-32 is wrong;
-- any of its words has the symbol error flag;
+- any of its words has the symbol error flag (its start word included, which
+  makes it a CRC error);
 - a control word other than its end word arrives inside it, which ends the
-  frame there (a start word then opens the next frame, and another control
-  word is then taken as a word between frames);
+  frame there (a start word then opens the next frame, another control word
+  is then taken as a word between frames, and the payload and end words that
+  follow are one stray run);
 - the number of payload words is not the byte count rounded up to words;
 - it carries the expected number, passes the other checks and does not fit
   (no room).
@@ -319,7 +325,9 @@ symbol error flag is dropped and counted, and no NAC is sent. A good AFC, NAC
 or INIT is counted and acted on as described under Transmit and Link states.
 In Down every received word is dropped (frames in Down are counted as
 discarded). In Init, data frames are dropped and counted as discarded, AFCs
-count toward bring-up, and NACs are ignored.
+count toward bring-up once the peer has been heard, and NACs are ignored. Good
+AFC and NAC words received in Init and Up are counted in AFCS_RECEIVED and
+NACS_RECEIVED whether or not they are acted on.
 
 Delivery
 ~~~~~~~~
@@ -658,6 +666,8 @@ Where requests meet
 - Whether a frame committed in the cycle the link goes down counts as
   committed before the flush is free. Either way it is delivered only if its
   packet is whole.
+- Whether the frame being delivered when the link goes down is counted in
+  RX_DISCARDS is free.
 
 Configuration
 -------------
