@@ -1287,6 +1287,38 @@ task automatic test_symbol_start();
   finish_checks();
 endtask
 
+// Every register back at its reset value, after power-up and after a reset in mid-traffic
+task automatic expect_reset_values(string when);
+  reg_expect(RegCtrl, 0, '1, {"CTRL ", when});
+  reg_expect(RegStatus, 0, '1, {"STATUS ", when});
+  reg_expect(RegCredit, 0, '1, {"CREDIT ", when});
+  reg_expect(RegSeq, 0, '1, {"SEQ ", when});
+  reg_expect(RegPeer, 0, '1, {"PEER ", when});
+  reg_expect(RegIntCause, 0, '1, {"INT_CAUSE ", when});
+  reg_expect(RegIntEnable, 0, '1, {"INT_ENABLE ", when});
+  reg_expect(RegMaxPayload, 256, '1, {"MAX_PAYLOAD ", when});
+  reg_expect(RegReplayLimit, 4, '1, {"REPLAY_LIMIT ", when});
+  for (int i = 0; i < 16; i++) counter_expect(i, 0, $sformatf("%0d %s", i, when));
+  check(!irq, {"interrupt ", when});
+endtask
+
+task automatic test_reset_values();
+  dut_reset();
+  expect_reset_values("after the first reset");
+  set_timers(.max_payload(64), .replay_limit(7));
+  reg_write(RegIntEnable, 32'hFF);
+  bring_up();
+  traffic(20, 20, 1, 2000);
+  wait_cycles(2000);
+  allow_loss = 1'b1;
+
+  // The peer falls silent, so that no word reaches the block after its reset.
+  peer_auto  = 1'b0;
+  rx_queue.delete();
+  dut_reset();
+  expect_reset_values("after a reset in traffic");
+endtask
+
 // DISPATCH
 // Each test runs in a process of its own. Verilator inlines every task that
 // waits into its caller, and one process calling every test grew too large to
@@ -1341,6 +1373,7 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(down_tx_partial)
 `TB_LINK_PEER_TEST(replay_progress)
 `TB_LINK_PEER_TEST(symbol_start)
+`TB_LINK_PEER_TEST(reset_values)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1382,6 +1415,7 @@ function automatic bit test_known(string name);
     "down_tx_partial": return 1'b1;
     "replay_progress": return 1'b1;
     "symbol_start": return 1'b1;
+    "reset_values": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
