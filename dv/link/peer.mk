@@ -10,7 +10,8 @@ LINK_PEER_SOURCES = -CFLAGS -O0 -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sourc
 
 LINK_BUILDS += link-build-peer
 LINK_SUITES += --suite link-peer $(LINK_PEER_LIST) 0 \
-  '$(LINK_BUILD)/peer/tb_link_peer $(TB_RUN_FLAGS) {plusargs}' $(LINK_PEER_SIM_SUITE)
+  '$(LINK_BUILD)/peer/tb_link_peer $(TB_RUN_FLAGS) {plusargs}'
+LINK_SIM_SUITES += $(LINK_PEER_SIM_SUITE)
 
 .PHONY: link-build-peer link-peer-run
 
