@@ -694,7 +694,7 @@ function automatic void deliver_upstream(bit cut);
           "upstream %s packet of %0d bytes matches no packet the peer sent%s",
           cut ? "cut" : "whole",
           up_rx_current.size(),
-          up_rx_expect.size() ? $sformatf(
+          up_rx_expect.size() > 0 ? $sformatf(
               " (next is %0d bytes)", up_rx_expect[0].bytes.size()
           ) : ""
           ));
@@ -806,8 +806,11 @@ function automatic void peer_fill_table();
       frame.last  = offset + count == packet.bytes.size();
       for (int w = 0; w < frame.words(); w++) begin
         bit [63:0] word = '0;
-        for (int b = 0; b < 8 && offset + 8 * w + b < packet.bytes.size() && 8 * w + b < count; b++)
-        word[8*b+:8] = packet.bytes[offset+8*w+b];
+        for (
+            int b = 0; b < 8 && offset + 8 * w + b < packet.bytes.size() && 8 * w + b < count; b++
+        ) begin
+          word[8*b+:8] = packet.bytes[offset+8*w+b];
+        end
         frame.payload.push_back(word);
       end
       peer_table.push_back(frame);
@@ -887,9 +890,10 @@ function automatic void observe_tx(bit [63:0] data, bit ctrl);
               ));
         check(data[31:0] == frame_crc(tx_start, tx_frame.payload), $sformatf(
               "frame %0d has a wrong CRC-32", tx_frame.seq));
-        for (int b = tx_frame.count; b < 8 * tx_frame.words(); b++)
-        check(tx_frame.payload[b/8][8*(b%8)+:8] == 8'h00, $sformatf(
-              "frame %0d padding not zero", tx_frame.seq));
+        for (int b = tx_frame.count; b < 8 * tx_frame.words(); b++) begin
+          check(tx_frame.payload[b/8][8*(b%8)+:8] == 8'h00, $sformatf(
+                "frame %0d padding not zero", tx_frame.seq));
+        end
         dut_frame(tx_frame, tx_frame_lost, tx_frame_bad || lost);
       end
       tx_in_frame = 1'b0;
@@ -1062,7 +1066,7 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
         "block sent frame %0d before any AFC of the session", frame.seq));
   check(frame.count >= 1 && frame.count <= 256, "frame byte count out of range");
   if (frame.seq == dut_next_new) begin
-    tb_link_peer_packet packet = dut_tx_expect.size() ? dut_tx_expect[0] : null;
+    tb_link_peer_packet packet = dut_tx_expect.size() > 0 ? dut_tx_expect[0] : null;
     int expected_count;
     seen_new_frames++;
     if (dut_in_replay) dut_in_replay = 1'b0;
@@ -1095,10 +1099,11 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
           dut_packet_offset,
           packet.bytes.size()
           ));
-      for (int b = 0; b < frame.count && dut_packet_offset + b < packet.bytes.size(); b++)
-      if (frame.payload[b/8][8*(b%8)+:8] != packet.bytes[dut_packet_offset+b]) begin
-        check(1'b0, $sformatf("frame %0d byte %0d differs from the packet", frame.seq, b));
-        break;
+      for (int b = 0; b < frame.count && dut_packet_offset + b < packet.bytes.size(); b++) begin
+        if (frame.payload[b/8][8*(b%8)+:8] != packet.bytes[dut_packet_offset+b]) begin
+          check(1'b0, $sformatf("frame %0d byte %0d differs from the packet", frame.seq, b));
+          break;
+        end
       end
       dut_packet_offset += frame.count;
       if (dut_packet_offset >= packet.bytes.size()) begin

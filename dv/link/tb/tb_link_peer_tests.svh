@@ -27,7 +27,7 @@ task automatic start_link(int replay_timer = 1024, int nac_timer = 512, int afc_
   phy_tx_stall_percent = plusarg_int("TXSTALL", 0);
   rx_gap_percent = plusarg_int("RXGAP", 0);
   up_tx_gap_percent = plusarg_int("UPGAP", 0);
-  up_tx_odd_keep = plusarg_int("ODDKEEP", 0);
+  up_tx_odd_keep = plusarg_int("ODDKEEP", 0) != 0;
   dut_reset();
   set_timers(.replay_timer(replay_timer), .nac_timer(nac_timer), .afc_refresh(afc_refresh),
              .max_payload(max_payload), .replay_limit(replay_limit));
@@ -445,7 +445,7 @@ endtask
 // CORRUPTED WORDS
 // Bad control words are dropped with no NAC, no replay and no link down.
 task automatic test_corrupt_ctrl();
-  bit busy = plusarg_int("BUSY", 0);
+  bit busy = plusarg_int("BUSY", 0) != 0;
   int nacs;
   start_link();
   if (busy) begin
@@ -484,7 +484,7 @@ endtask
 
 // A corrupted start, payload or end word gives one CRC error, one NAC and a replay.
 task automatic test_corrupt_frame();
-  bit busy = plusarg_int("BUSY", 0);
+  bit busy = plusarg_int("BUSY", 0) != 0;
   int kinds[3] = '{KindStart, KindPayload, KindEnd};
   int bits[3] = '{48, 33, 5};
   start_link();
@@ -737,7 +737,7 @@ endtask
 
 // INIT WHILE UP
 task automatic test_init_while_up();
-  bit heard = plusarg_int("HEARD", 1);
+  bit heard = plusarg_int("HEARD", 1) != 0;
   int afcs;
   start_link(.auto_restart(1'b1));
   traffic(10, 10, 1, 1000);
@@ -1023,9 +1023,10 @@ task automatic test_afc_timer();
     intervals.push_back(cycle - previous);
     previous = cycle;
   end
-  foreach (intervals[i])
+  foreach (intervals[i]) begin
     check(intervals[i] >= 500 - 2 && intervals[i] <= 500 + 10, $sformatf(
           "AFC refresh after %0d cycles, AFC_REFRESH 500", intervals[i]));
+  end
 endtask
 
 function automatic string afc_text();
@@ -1050,8 +1051,9 @@ task automatic test_replay_start();
     int newest;
     longint unsigned nac_at;
     int wait_start = start_log_seq.size();
-    for (int waited = 0; waited < 2000 && start_log_seq.size() == wait_start; waited++)
-    @(posedge clk);
+    for (int waited = 0; waited < 2000 && start_log_seq.size() == wait_start; waited++) begin
+      @(posedge clk);
+    end
     check(start_log_seq.size() > wait_start, "no frame on the port");
     wait_cycles(rand_range(0, 32));
     target = dut_oldest;
@@ -1059,25 +1061,28 @@ task automatic test_replay_start();
     start_log_cycle.delete();
     nacs = driven_good[KindNac];
     push_word(make_nac(target), 1'b1);
-    for (int waited = 0; waited < link_latency + 10 && driven_good[KindNac] <= nacs; waited++)
-    @(posedge clk);
+    for (int waited = 0; waited < link_latency + 10 && driven_good[KindNac] <= nacs; waited++) begin
+      @(posedge clk);
+    end
     check(driven_good[KindNac] > nacs, "NAC not driven");
     nac_at = nac_driven_cycle;
     for (int waited = 0; waited < 200 && !found; waited++) begin
-      foreach (start_log_seq[i])
-      if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) found = 1;
+      foreach (start_log_seq[i]) begin
+        if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) found = 1;
+      end
       @(posedge clk);
     end
-    check(found, $sformatf("no replay of frame %0d after its NAC", target));
-    foreach (start_log_seq[i])
-    if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) begin
-      if (start_log_cycle[i] - nac_at > slowest) slowest = start_log_cycle[i] - nac_at;
-      check(start_log_cycle[i] - nac_at <= 48, $sformatf(
-            "replay of frame %0d started %0d cycles after the NAC",
-            target,
-            start_log_cycle[i] - nac_at
-            ));
-      break;
+    check(found != 0, $sformatf("no replay of frame %0d after its NAC", target));
+    foreach (start_log_seq[i]) begin
+      if (start_log_seq[i] == target && start_log_cycle[i] > nac_at) begin
+        if (start_log_cycle[i] - nac_at > slowest) slowest = start_log_cycle[i] - nac_at;
+        check(start_log_cycle[i] - nac_at <= 48, $sformatf(
+              "replay of frame %0d started %0d cycles after the NAC",
+              target,
+              start_log_cycle[i] - nac_at
+              ));
+        break;
+      end
     end
 
     // Free all but the newest frame so the replay ends at once.
