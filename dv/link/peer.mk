@@ -3,8 +3,9 @@
 # the end of dv/link/link.mk and takes its sources and build folder from there.
 LINK_PEER_LIST := dv/link/tests/testlist_peer
 # The bench is compiled without optimization. Each test is one process of many
-# inlined waits, which took the compiler over ten minutes at the default level,
-# and the longest test still runs in a few seconds.
+# inlined waits, and with optimization on one such file was still compiling
+# after seven minutes. Unoptimized, the build takes about two minutes and the
+# longest test runs in a few seconds.
 LINK_PEER_SOURCES = -CFLAGS -O0 -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) \
   $(LINK_TB_DIR)/tb_link_pkg.sv $(LINK_TB_DIR)/tb_link_peer.sv
 
