@@ -113,8 +113,8 @@ PHY ports
 
 Every PHY word is 64 bits with a control flag (``ctrl``). The PHY sends its own
 idle while ``phy_tx_valid_o`` is low, and may hold ``phy_tx_ready_i`` low for
-any time. ``phy_tx_data_o`` and ``phy_tx_ctrl_o`` are held while valid is high
-and ready low. On the receive side the block takes every word with
+any time. Once ``phy_tx_valid_o`` is high it stays high, with
+``phy_tx_data_o`` and ``phy_tx_ctrl_o`` held, until ready takes the word. On the receive side the block takes every word with
 ``phy_rx_valid_i`` high. ``phy_rx_err_i`` marks a word that the PHY received
 with a symbol error, and it is only looked at with valid.
 
@@ -266,7 +266,7 @@ Replay
 - New frames wait until the replay has sent the newest frame.
 - The first word of a replay is offered within 48 cycles of the NAC's last
   cycle on the PHY receive port, including the end of a 256-byte frame in
-  progress.
+  progress, while the PHY keeps ready high.
 
 A replay is a replay without progress when no AFC has freed a frame since the
 previous replay started. When a replay is due and ``REPLAY_LIMIT`` replays
@@ -315,7 +315,9 @@ When a frame is in error (or a sequence error) and no NAC is outstanding, one
 NAC naming ``e`` is sent and the NAC becomes outstanding. A commit before that
 NAC has left drops it. Later errors send no
 further NAC until ``e`` arrives. While a NAC is outstanding it is sent again
-whenever ``NAC_TIMER`` cycles pass since it was last sent.
+whenever ``NAC_TIMER`` cycles pass since it was last sent. This goes on until
+frame ``e`` arrives, also on an idle link where the peer has nothing to
+send (a NAC naming its next new frame asks it for nothing).
 
 Control word checks
 ~~~~~~~~~~~~~~~~~~~
@@ -327,7 +329,8 @@ In Down every received word is dropped (frames in Down are counted as
 discarded). In Init, data frames are dropped and counted as discarded, AFCs
 count toward bring-up once the peer has been heard, and NACs are ignored. Good
 AFC and NAC words received in Init and Up are counted in AFCS_RECEIVED and
-NACS_RECEIVED whether or not they are acted on.
+NACS_RECEIVED whether or not they are acted on. Bad control words in Init are
+counted as in Up. Whether bad control words in Down are counted is free.
 
 Delivery
 ~~~~~~~~
@@ -513,7 +516,8 @@ one more cycle.
    * - 0x034
      - CREDIT
      - RO
-     - 15:0 peer credit left, 31:16 credit limit advertised
+     - 15:0 peer credit left, 31:16 credit limit advertised (both hold
+       their last values in Down)
      - 0
    * - 0x038
      - SEQ
