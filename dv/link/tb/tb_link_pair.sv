@@ -128,6 +128,8 @@ module tb_link_pair;
   int unsigned nac_timer = 512;
   int unsigned replay_limit = 4;
   tb_link_rng rng;
+  tb_link_rng source_rng[2];  // one stream per process, so runs repeat whatever the process order
+  tb_link_rng sink_rng[2];
   tb_link_model model[2];
   bit env_ready = 1'b0;  // models built, so the monitors may run
 
@@ -216,18 +218,20 @@ module tb_link_pair;
         end
 
         if (!(up_tx_valid[e] && !up_tx_ready[e])) begin
-          if (source_busy[e] && !rng.chance(source_gap_percent[e])) begin
+          if (source_busy[e] && !source_rng[e].chance(source_gap_percent[e])) begin
             automatic int unsigned size = source_packet[e].size();
             automatic int unsigned first = source_beat[e] * 8;
             automatic bit last = first + 8 >= size;
             automatic logic [63:0] data = '0;
             for (int b = 0; b < 8 && first + b < size; b++)
             data[8*b+:8] = source_packet[e][first+b];
-            for (int b = size - first; last && b < 8; b++) data[8*b+:8] = rng.byte_value();
+            for (int b = size - first; last && b < 8; b++)
+            data[8*b+:8] = source_rng[e].byte_value();
             next_data = data;
             next_last = last;
-            if (!last) next_keep = 8'(rng.next());
-            else if (size % 8 == 0 && keep_zero_allowed && rng.chance(10)) next_keep = 8'h00;
+            if (!last) next_keep = 8'(source_rng[e].next());
+            else if (size % 8 == 0 && keep_zero_allowed && source_rng[e].chance(10))
+              next_keep = 8'h00;
             else next_keep = keep_of(size - first);
             next_valid = 1'b1;
           end else begin
@@ -329,11 +333,12 @@ module tb_link_pair;
         end
 
         if (stall_left[e] > 0) stall_left[e]--;
-        else if (rng.one_in(sink_long_stall_one_in[e])) begin
-          stall_left[e] = rng.range(sink_long_stall_cycles[e] / 4, sink_long_stall_cycles[e]);
+        else if (sink_rng[e].one_in(sink_long_stall_one_in[e])) begin
+          stall_left[e] =
+              sink_rng[e].range(sink_long_stall_cycles[e] / 4, sink_long_stall_cycles[e]);
           long_stalls[e]++;
         end
-        next_ready = stall_left[e] == 0 && !rng.chance(sink_stall_percent[e]);
+        next_ready = stall_left[e] == 0 && !sink_rng[e].chance(sink_stall_percent[e]);
       end
     end
   end
@@ -614,7 +619,7 @@ module tb_link_pair;
   // CHECKS AT REST
   task automatic check_at_rest();
     logic [31:0] value[NumCounters];
-    longint unsigned afcs_before[2];
+    longint unsigned counts_before[NumCounters];
     logic [31:0] cause;
     repeat (1500) @(posedge clk);
     for (int e = 0; e < 2; e++) begin
@@ -625,12 +630,13 @@ module tb_link_pair;
       tb_link_log::check(model[e].peer_buf_words == BufWords, $sformatf(
                          "end %0d: INIT received with %0d words", e, model[e].peer_buf_words));
       expect_reg(e, RegPeer, model[e].peer_buf_words, "PEER");
-      // Refresh AFCs go on at rest, so the AFC counters are held to the model
-      // counts from before and after the reads.
-      afcs_before = '{model[e].counters[ModelAfcsSent], model[e].counters[ModelAfcsReceived]};
+      // Refresh AFCs, and a NAC that names a frame not yet sent, go on at
+      // rest, so each counter is held to the model counts from before and
+      // after the reads.
+      counts_before = model[e].counters;
       repeat (4) @(posedge clk);
       for (int i = 0; i < NumCounters; i++) reg_read(e, RegCounters + 12'(4 * i), value[i]);
-      check_counters(e, value, afcs_before);
+      check_counters(e, value, counts_before);
       reg_read(e, RegIntCause, cause);
       check_causes(e, cause, value);
       reg_write(e, RegIntCause, 32'hFF);
@@ -639,7 +645,7 @@ module tb_link_pair;
   endtask
 
   function automatic void check_counters(int unsigned e, logic [31:0] value[NumCounters],
-                                         longint unsigned afcs_before[2]);
+                                         longint unsigned counts_before[NumCounters]);
     tb_link_model m = model[e];
     int unsigned ambiguous = m.start_symbol_frames;
     bit split_ok = 1'b0;
@@ -665,15 +671,15 @@ module tb_link_pair;
     for (int i = 0; i < NumCounters; i++) begin
       if (i == ModelReplays || i == ModelCrcErrors || i == ModelFrameErrors || i == ModelCtrlErrors)
         continue;
-      if (i == ModelAfcsSent || i == ModelAfcsReceived) begin
-        longint unsigned low = afcs_before[i==ModelAfcsReceived];
-        tb_link_log::check(
-            value[i] >= 32'(low) && value[i] <= 32'(m.counters[i]), $sformatf(
-            "end %0d: %s is %0d, expected %0d to %0d", e, names[i], value[i], low, m.counters[i]));
-        continue;
-      end
-      tb_link_log::check(value[i] == 32'(m.counters[i]), $sformatf(
-                         "end %0d: %s is %0d, expected %0d", e, names[i], value[i], m.counters[i]));
+      tb_link_log::check(value[i] >= 32'(counts_before[i]) && value[i] <= 32'(m.counters[i]),
+                         $sformatf(
+                         "end %0d: %s is %0d, expected %0d to %0d",
+                         e,
+                         names[i],
+                         value[i],
+                         counts_before[i],
+                         m.counters[i]
+                         ));
     end
     for (int x = 0; x <= ambiguous; x++) begin
       if (value[ModelCrcErrors] == 32'(m.counters[ModelCrcErrors] + x)
@@ -1249,6 +1255,10 @@ module tb_link_pair;
     void'($value$plusargs("REPLAY_TIMER=%d", replay_timer));
     void'($value$plusargs("REPLAY_LIMIT=%d", replay_limit));
     rng = new(seed, 7);
+    for (int e = 0; e < 2; e++) begin
+      source_rng[e] = new(seed, 10 + e);
+      sink_rng[e]   = new(seed, 20 + e);
+    end
     measure_latency = 1'b0;
     for (int e = 0; e < 2; e++) begin
       delivered[e] = 0;
