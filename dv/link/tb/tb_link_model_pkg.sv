@@ -196,6 +196,13 @@ package tb_link_model_pkg;
       return value;
     endfunction
 
+    function string history_text(ref tb_history_t history[$]);
+      string text = "";
+      for (int i = history.size() > 4 ? history.size() - 4 : 0; i < history.size(); i++)
+      text = {text, $sformatf(" %0d from cycle %0d", history[i].value, history[i].cycle)};
+      return {"last values", text};
+    endfunction
+
     // Did the value hold at any cycle of the window
     function bit held_within(ref tb_history_t history[$], input longint unsigned value,
                              input longint unsigned from);
@@ -478,9 +485,16 @@ package tb_link_model_pkg;
       longint unsigned high = buf_words + committed_charge;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: AFC sent with a bad CRC-16", name));
-      tb_link_log::check(
-          held_within(expected_history, 64'(next), cycle > lag ? cycle - lag : 0), $sformatf(
-          "%s: AFC acknowledges %0d while the expected number is %0d", name, ack, expected));
+      tb_link_log::check(held_within(expected_history, 64'(next), cycle > lag ? cycle - lag : 0),
+                         $sformatf(
+                         "%s: AFC acknowledges %0d while the expected number is %0d (%s)",
+                         name,
+                         ack,
+                         expected,
+                         history_text(
+                             expected_history
+                         )
+                         ));
       tb_link_log::check(
           credit_distance(low, limit) <= credit_distance(low, high), $sformatf(
           "%s: AFC limit %0d outside %0d to %0d", name, limit, low & 16'hFFFF, high & 16'hFFFF));
