@@ -793,14 +793,18 @@ module tb_link_pair;
   endtask
 
   task automatic test_stalls();
+    int unsigned rate = 0;
+    void'($value$plusargs("FAULT_PPM=%d", rate));
     bring_up();
     for (int e = 0; e < 2; e++) begin
       source_gap_percent[e] = 30;
       sink_stall_percent[e] = 20;
       sink_long_stall_one_in[e] = 3000;
       sink_long_stall_cycles[e] = 6000;
+      set_faults(e, rate, rate, rate / 2, rate / 2, 0);
     end
     run_traffic(30, 2_000_000);
+    for (int e = 0; e < 2; e++) set_faults(e, 0, 0, 0, 0, 0);
     tb_link_log::check(long_stalls[0] + long_stalls[1] > 0,
                        "no long stall of the upper receive side happened");
     tb_link_log::info($sformatf("%0d and %0d long upper-side stalls", long_stalls[0], long_stalls[1]
@@ -994,6 +998,8 @@ module tb_link_pair;
   task automatic test_restart();
     logic [31:0] status;
     int unsigned polls = 0;
+    int unsigned rate = 0;
+    void'($value$plusargs("FAULT_PPM=%d", rate));
     link_must_stay_up = 1'b0;
     for (int e = 0; e < 2; e++) begin
       sink_stall_percent[e] = 5;
@@ -1002,6 +1008,7 @@ module tb_link_pair;
     bring_up();
     reg_write(0, RegCtrl, 32'h3);
     reg_write(1, RegCtrl, 32'h3);
+    for (int e = 0; e < 2; e++) set_faults(e, rate, rate, rate / 2, rate / 2, 0);
     queue_random(0, 30);
     queue_random(1, 30);
     repeat (rng.range(6000, 12000)) @(posedge clk);
