@@ -129,6 +129,8 @@ package tb_link_model_pkg;
     bit tx_in_frame;
     tb_phy_word_t tx_frame[$];
     longint unsigned tx_start_offer_cycle;
+    longint unsigned tx_start_taken_cycle;  // earliest cycle the sender may have chosen the frame
+    longint unsigned tx_handshakes[$];  // PHY handshake cycles of the last words
     tb_phy_word_t sent_words[256][$];
     int unsigned sent_charge[256];
     longint unsigned freed_cycle[256];
@@ -456,6 +458,16 @@ package tb_link_model_pkg;
     endfunction
 
     // First cycle a word is offered on the PHY transmit port
+    // A word is taken for sending while at most four words wait ahead of it,
+    // so it was taken no earlier than the handshake of the fifth word before
+    // it. Its values may be that old, however long the PHY held ready low.
+    function longint unsigned taken_from();
+      longint unsigned from = cycle;
+      if (tx_handshakes.size() >= 5) from = tx_handshakes[tx_handshakes.size()-5];
+      else if (tx_handshakes.size() > 0) from = tx_handshakes[0];
+      return from > lag ? from - lag : 0;
+    endfunction
+
     function void tx_offer(logic ctrl, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
       if (!enabled) return;
@@ -463,6 +475,7 @@ package tb_link_model_pkg;
       case (kind)
         KindStart: begin
           tx_start_offer_cycle = cycle;
+          tx_start_taken_cycle = taken_from();
           if (nac_wait && data[55:48] != next_new) begin
             int unsigned latency = int'(cycle - nac_cycle);
             if (latency > replay_latency_max) replay_latency_max = latency;
@@ -481,12 +494,11 @@ package tb_link_model_pkg;
       logic [7:0] ack = data[55:48];
       logic [7:0] next = ack + 8'd1;
       longint unsigned limit = data[47:32];
-      longint unsigned low = buf_words + value_at(left_history, cycle > lag ? cycle - lag : 0);
+      longint unsigned low = buf_words + value_at(left_history, taken_from());
       longint unsigned high = buf_words + committed_charge;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: AFC sent with a bad CRC-16", name));
-      tb_link_log::check(held_within(expected_history, 64'(next), cycle > lag ? cycle - lag : 0),
-                         $sformatf(
+      tb_link_log::check(held_within(expected_history, 64'(next), taken_from()), $sformatf(
                          "%s: AFC acknowledges %0d while the expected number is %0d (%s)",
                          name,
                          ack,
@@ -512,9 +524,9 @@ package tb_link_model_pkg;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: NAC sent with a bad CRC-16", name));
       tb_link_log::check(
-          held_within(expected_history, 64'(number), cycle > lag ? cycle - lag : 0), $sformatf(
+          held_within(expected_history, 64'(number), taken_from()), $sformatf(
           "%s: NAC names %0d while the expected number is %0d", name, number, expected));
-      tb_link_log::check(nac_outstanding || cycle - nac_cleared_cycle <= lag, $sformatf(
+      tb_link_log::check(nac_outstanding || nac_cleared_cycle >= taken_from(), $sformatf(
                          "%s: NAC sent with no frame in error", name));
     endfunction
 
@@ -532,6 +544,8 @@ package tb_link_model_pkg;
     function void tx_word(logic ctrl, logic [63:0] data);
       tb_word_kind_e kind = word_kind(ctrl, data);
       if (!enabled) return;
+      tx_handshakes.push_back(cycle);
+      if (tx_handshakes.size() > 5) void'(tx_handshakes.pop_front());
       if (tx_in_frame) begin
         tx_frame.push_back('{ctrl: ctrl, err: 1'b0, data: data});
         if (kind == KindEnd) begin
@@ -632,7 +646,7 @@ package tb_link_model_pkg;
         count(ModelFramesSent);
       end else begin
         bit in_window = seq_distance(oldest, seq) < seq_distance(oldest, next_new);
-        bit just_freed = freed_cycle[seq] != '1 && tx_start_offer_cycle <= freed_cycle[seq] + lag;
+        bit just_freed = freed_cycle[seq] != '1 && tx_start_taken_cycle <= freed_cycle[seq] + lag;
         tb_link_log::check(in_window || just_freed, $sformatf(
                            "%s: frame %0d sent that is neither new (%0d) nor unacknowledged (from %0d)",
                            name,
