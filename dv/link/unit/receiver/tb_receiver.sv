@@ -743,11 +743,12 @@ module tb_receiver;
         || got_seq != exp_seq || got_duplicate != exp_duplicate
         || got_ctrl_error != exp_ctrl_error || got_discard != exp_discard || got_afc != exp_afc
         || got_nac != exp_nac) begin
-      $error({"events: commit %0d/%0d crc %0d/%0d frame %0d/%0d seq %0d/%0d dup %0d/%0d",
-              " ctrl %0d/%0d discard %0d/%0d afc %0d/%0d nac %0d/%0d"}, got_commits, exp_commits,
-               got_crc, exp_crc, got_frame, exp_frame, got_seq, exp_seq, got_duplicate,
-               exp_duplicate, got_ctrl_error, exp_ctrl_error, got_discard, exp_discard, got_afc,
-               exp_afc, got_nac, exp_nac);
+      $display("events got/want: commit %0d/%0d crc %0d/%0d frame %0d/%0d seq %0d/%0d",
+               got_commits, exp_commits, got_crc, exp_crc, got_frame, exp_frame, got_seq, exp_seq);
+      $display("events got/want: dup %0d/%0d ctrl %0d/%0d discard %0d/%0d afc %0d/%0d nac %0d/%0d",
+               got_duplicate, exp_duplicate, got_ctrl_error, exp_ctrl_error, got_discard,
+               exp_discard, got_afc, exp_afc, got_nac, exp_nac);
+      $error("event counts differ");
       errors++;
     end
     if (got_bad != exp_crc + exp_frame + exp_seq || got_dup_pulses != exp_duplicate) begin
@@ -898,6 +899,8 @@ module tb_receiver;
     check_limit();
   endtask
 
+  localparam int Offsets[6] = '{-1, -64, -65, 1, 127, 128};
+
   // Frames outside Up are discarded, control words count in Init only.
   task automatic test_states();
     tb_frame frame;
@@ -928,6 +931,18 @@ module tb_receiver;
     for (int p = 0; p < 10; p++) begin
       make_packet($urandom_range(500, 1));
       send_all(10, 20);
+    end
+
+    // Numbers at the edges of the duplicate span
+    foreach (Offsets[i]) begin
+      tb_frame stale;
+      stale = new();
+      stale.seq = (exp_expected + Offsets[i]) & 8'hFF;
+      stale.bytes = 8 * $urandom_range(32, 1);
+      stale.first = 1'b1;
+      stale.last = 1'b1;
+      for (int w = 0; w < stale.bytes / 8; w++) stale.payload.push_back({$urandom, $urandom});
+      send_frame(stale, FrameOk);
     end
     wait_delivered();
     check_counts();
