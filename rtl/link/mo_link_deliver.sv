@@ -447,7 +447,7 @@ module mo_link_deliver
   credit_t freed_q;
   credit_t offset_q;
   credit_t limit_q;
-  logic    started_q;  // a session has started since reset
+  logic    session_seen_q;  // a session has started since reset
   logic    rise_pipe_q;
   logic    rise_q;
 
@@ -459,7 +459,7 @@ module mo_link_deliver
       freed_q               <= '0;
       offset_q              <= BufCharge;
       limit_q               <= '0;
-      started_q             <= 1'b0;
+      session_seen_q        <= 1'b0;
       rise_pipe_q           <= 1'b0;
       rise_q                <= 1'b0;
     end else begin
@@ -472,11 +472,11 @@ module mo_link_deliver
         freed_q <= freed_q + free_charge_q;
       end
       if (session_i) begin
-        offset_q  <= BufCharge - committed_q;
-        started_q <= 1'b1;
+        offset_q <= BufCharge - committed_q;
+        session_seen_q <= 1'b1;
       end
       // CREDIT reads 0 until the first session sets the limit.
-      if (started_q) begin
+      if (session_seen_q) begin
         limit_q <= freed_q + offset_q;
       end
       rise_pipe_q <= free_valid_q;
