@@ -142,14 +142,15 @@ bits are sent as zero and ignored on receipt.
      - 31:0 CRC-32 of the frame
    * - AFC
      - ``0xC1``
-     - 55:48 acknowledged sequence number, 47:32 credit limit,
-       15:0 CRC-16
+     - 55:48 acknowledged sequence number, 47:32 credit limit, 23:16 peer
+       phase echoed, 15:0 CRC-16
    * - NAC
      - ``0xE6``
      - 55:48 expected sequence number, 15:0 CRC-16
    * - INIT
      - ``0x9A``
-     - 55:40 receive buffer size in words, 39 heard flag, 15:0 CRC-16
+     - 55:40 receive buffer size in words, 39 heard flag, 31:24 own phase,
+       23:16 peer phase echoed (zero without the heard flag), 15:0 CRC-16
 
 Any two type codes differ in at least three bits. Any other type is unknown.
 
@@ -381,29 +382,40 @@ Bring-up
   is written with ``CTRL.ENABLE`` set, or by itself after going down when
   ``CTRL.AUTO_RESTART`` is set. Init starts once the frame in progress on the
   PHY transmit port, if any, has been sent.
+- Every entry to Init steps the block's 8-bit phase number by one (modulo
+  256). It is 0 after reset, so the first Init phase after reset is phase 1.
 - In Init the block sends INIT at once, again every ``INIT_TIMER`` cycles, and
-  at once when it first hears the peer. INIT carries the receive buffer size
-  and the heard flag. The first INIT of every Init phase has the flag clear.
-  The peer counts as heard on the first INIT from it that arrives after that
-  first INIT was accepted by the PHY transmit port. An INIT in the channel from an earlier session
-  therefore cannot bring an end up.
-- Init to Up: once the peer has been heard, the next INIT with the heard flag
-  or the next good AFC (or the INIT that made the peer heard, if it has the
-  flag) takes the link up. The block sends an AFC as it goes up. An AFC that
-  takes the link up is also the first AFC of the session.
+  at once when it first hears the peer or hears a new peer phase. INIT
+  carries the receive buffer size, the block's phase, the heard flag and,
+  with the flag, the peer phase it heard. The first INIT of every Init phase
+  has the flag clear.
+- The peer counts as heard on the first INIT from it that arrives after that
+  first INIT was accepted by the PHY transmit port. Its phase is kept as the
+  peer phase. A later INIT in Init with another phase replaces the kept one.
+- Init to Up: once the peer has been heard, an INIT with the heard flag that
+  echoes the block's own phase, or a good AFC that echoes it, takes the link
+  up (the INIT that makes the peer heard can do so too). The block sends an
+  AFC as it goes up. An AFC that takes the link up is also the first AFC of
+  the session.
+- An INIT or AFC that the peer sent before it heard the block's current INIT
+  echoes an older phase, or none, so words left in the channel from an earlier
+  phase can neither bring an end up nor be taken as the peer's answer.
 - Both ends start each session at sequence number 0, with an empty frame
   table, an empty replay buffer and the receive credit limit at the free space
   of the receive buffer.
-- In Up the block sends no INIT. Every INIT with the heard flag is answered
-  with an AFC, so a peer that lost the last INIT comes up within a round
-  trip. No data frame is sent until an AFC of the session has been received.
+- In Up the block sends no INIT. Every INIT with the heard flag, the kept
+  peer phase and an echo of the block's phase is answered with an AFC, so a
+  peer that lost the last INIT comes up within a round trip. An AFC that does
+  not echo the block's phase is counted and ignored. No data frame is sent
+  until an AFC of the session has been received.
 
 Link down
 ~~~~~~~~~
 
 The link goes from Init or Up to Down:
 
-- on an INIT without the heard flag received in Up (the peer restarted);
+- on an INIT received in Up without the heard flag, or with a phase other than
+  the kept peer phase (the peer restarted);
 - when a replay is due at the replay limit;
 - on a protocol error: in Up, an AFC or NAC naming a frame outside the
   window, or a credit limit that moves back;
