@@ -5,7 +5,7 @@ const
   SeqSpace: 8;          -- frame numbers modulo this
   Window: 3;            -- frame table depth and duplicate range
   BufferFrames: 2;      -- receive buffer, in frames of one charge each
-  CreditSpace: 16;      -- credit limit modulo this, above twice the rise in a run
+  CreditSpace: 16;      -- credit limit modulo this, over twice its rise
   NumPackets: 2;        -- packets each end takes from its upper side
   PacketFrames: 2;      -- longest packet
   ChannelDepth: 2;      -- words in flight per direction
@@ -14,8 +14,8 @@ const
   Senders: 1;           -- ends 0 to Senders-1 take packets
   PhaseSpace: 2;        -- Init phase numbers modulo this
 
-  -- The refresh is an AFC that an end that is up may send at any time. The
-  -- bring-up run leaves it out and checks only that both ends come up.
+  -- The bring-up run leaves the AFC refresh out and checks only that both
+  -- ends come up.
   REFRESH: true;
   CHECK_DRAIN: true;    -- every taken packet is delivered or discarded
 
@@ -27,8 +27,8 @@ const
   FIX_DUPLICATE_AFC: true;     -- a duplicate is answered with an AFC
   FIX_NAC_ONCE: true;          -- one NAC per error episode
   FIX_NAC_RESEND: true;        -- outstanding NAC is sent again on its timer
-  FIX_RX_FLUSH: true;          -- link down discards frames of unfinished packets
-  FIX_FIRST_FLAG: true;        -- delivery drops a frame starting without first flag
+  FIX_RX_FLUSH: true;          -- down discards frames of unfinished packets
+  FIX_FIRST_FLAG: true;        -- tail frame without first flag is dropped
   FIX_AFC_RANGE: true;         -- AFC range starts at oldest less one
   FIX_NAC_RANGE: true;         -- NAC range ends at the next new frame
   FIX_CREDIT_CHECK: true;      -- new frames only within the credit left
@@ -372,7 +372,8 @@ begin
 
   -- replay goes on from the oldest frame left
   if ends[e].replaying then
-    behind := SeqDiff(ends[e].replay_next, SeqAdd(ends[e].oldest, SeqSpace - freed));
+    behind := SeqDiff(ends[e].replay_next,
+                      SeqAdd(ends[e].oldest, SeqSpace - freed));
     if behind < freed then
       ends[e].replay_next := ends[e].oldest;
     endif;
@@ -418,12 +419,12 @@ procedure ReceiveFrame(e: Side; w: Word);
 var back: Seq;
 begin
   if w.seq = ends[e].expected then
-    assert ends[e].rx_count < BufferFrames "frame committed with the receive buffer full";
+    assert ends[e].rx_count < BufferFrames
+      "frame committed with the receive buffer full";
     ends[e].rx[ends[e].rx_count] := w.frame;
     ends[e].rx_count := ends[e].rx_count + 1;
     ends[e].expected := SeqAdd(ends[e].expected, 1);
     ends[e].nac_outstanding := false;
-    ends[e].nac_pending := false;
     ends[e].unreported := true;
     return;
   endif;
