@@ -21,6 +21,7 @@ const
 
   FIX_HEARD_AFTER_INIT: true;  -- only a peer INIT after our first one counts
   FIX_PHASE_ECHO: true;        -- INIT and AFC echo the peer's Init phase
+  FIX_PHASE_KEPT: true;        -- reset leaves the Init phase number alone
   FIX_AFC_ON_UP: true;         -- AFC on going up and for a flagged INIT in Up
   FIX_WAIT_FOR_AFC: true;      -- no data frame before an AFC of the session
   FIX_DOWN_ON_INIT: true;      -- INIT without heard in Up takes the link down
@@ -271,7 +272,9 @@ begin
   ends[e].rx_count := 0;
   ClearControl(e);
   ends[e].state := Down;
-  ends[e].phase := 0;
+  if !FIX_PHASE_KEPT then
+    ends[e].phase := 0;
+  endif;
 end;
 
 procedure StartSession(e: Side);
