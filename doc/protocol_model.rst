@@ -3,12 +3,13 @@ Protocol models
 
 The tag protocol and the recovery pipeline that reads and writes it were
 model-checked in Murphi before the task management and recovery RTL was
-written. There are two models in ``dv/model``. The message model
-(``tag_protocol.m``) has the engine and one device exchange UPIUs. The
+written. There are two models of the engine in ``dv/model``. The message
+model (``tag_protocol.m``) has the engine and one device exchange UPIUs. The
 pipeline model (``recovery_pipeline.m``) steps the receive table, the
 recovery flags, the walk, the retire picker and the transmit hold cycle by
-cycle. Both are checked with rumur by ``make model`` in ``dv/model``, which
-runs outside CI.
+cycle. The link block has a model of its own (``link_protocol.m``, see Link
+protocol model below). All of them are checked with rumur by ``make model``
+in ``dv/model``, which runs outside CI.
 
 Each model carries a constant for every rule it had to settle (``FIX_...``).
 The files hold the rules the engine must follow. ``make counterexamples``
@@ -411,3 +412,287 @@ Second review
    * - SQ head in completion entries
      - fails when the head counts reads issued
      - rule 9
+
+Link protocol model
+-------------------
+
+The link model (``link_protocol.m``) has two ``mo_link`` ends and one channel
+per direction. It was written from the link-layer engine's interface
+specification before the link RTL. One rule is one step of one end or of one
+channel, and nothing is timed.
+
+Each end keeps its link state and bring-up flags, the frame table (oldest
+unacknowledged number, frames sent, frames taken and not yet sent), the
+credit limit it was given and the charge so far, the running replay and its
+count of replays without progress, and on the receive side the expected
+number, the outstanding NAC, the pending AFC and NAC, the advertised limit and
+the committed frames not yet delivered. A frame is one word in the channel,
+and it carries its number, its packet flags and, as a ghost, its packet.
+Control words carry the values of the step they are sent in.
+
+- Upper sides. An end that is up takes a packet of one or two frames while the
+  frame table has room, and the upper receive side takes committed frames at
+  any time, so it may stall for as long as it likes.
+- Sender. One step sends one word, picked in the specification's order. Not
+  sending stands for the PHY holding ready low.
+- Timers. The replay, INIT and NAC timers, the AFC timer and the AFC refresh
+  are events that may fire whenever they are running. To keep the state count
+  down, the INIT, NAC and refresh timers fire only once the words that the
+  end sent before have left the channel.
+- Channel. A word at the head arrives, is lost, or (for a frame) arrives as a
+  frame in error. Losing a word anywhere in a FIFO looks the same to the
+  receiver as losing it at the head. A corrupted control word is dropped like
+  a lost one, and a frame with any bad or lost word is a frame in error, so
+  a frame is never split in the model.
+- Link control. An end that is down restarts at any time (automatic restart).
+  A reset of either end may happen at any step, within a budget.
+
+The checks are:
+
+- Exactly once and in order. A packet is never delivered twice or after a
+  later one, and a packet skipped within a session must have been discarded
+  by a link down. A frame that starts a packet inside another one, or
+  continues a packet that is not open, is a mixed packet.
+- No overflow. A frame is never committed while the receive buffer is full,
+  and the credit left at the sender never exceeds the receive buffer.
+- No protocol error. Words are never corrupted unseen here, so an end that
+  follows the rules never sees an AFC or NAC outside its window or a limit
+  that moves back. One is reported as a failure, not taken as a link down.
+- Bring-up. From every reachable state both ends can come up again once the
+  channel stops losing words (liveness).
+- Progress. From every reachable state both ends can reach a point where
+  every packet taken has been delivered or discarded and every table, buffer
+  and channel is empty (liveness). Together with the verifier's deadlock check
+  this is the freedom from deadlock.
+
+.. list-table:: Link model sizes
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Frame numbers
+     - modulo 8
+   * - Frame table and duplicate range
+     - 3 frames, 2 on the two-way run
+   * - Receive buffer
+     - 2 frames, every frame one charge
+   * - Credit limit
+     - modulo 16
+   * - Packets
+     - 2 per sending end, 1 on the reset, two-way and bring-up runs
+   * - Resets
+     - none, 1 on the reset and bring-up runs, 2 on ``link_resets``
+   * - Packet length
+     - 1 or 2 frames, 1 on the two-way run
+   * - Channel
+     - 2 words in flight per direction
+   * - ``REPLAY_LIMIT``
+     - 1
+   * - Init phase numbers
+     - modulo 2
+
+.. list-table:: Link model runs
+   :header-rows: 1
+
+   * - Run
+     - Contents
+   * - ``link_traffic``
+     - end 0 sends, end 1 only acknowledges, no resets
+   * - ``link_reset``
+     - the same with one packet and one reset of either end at any step
+   * - ``link_resets``
+     - the same with two resets
+   * - ``link_two_way``
+     - both ends send one single-frame packet, window of 2, no resets
+   * - ``link_bringup``
+     - one packet, one reset, no AFC refresh, and only the bring-up liveness
+       is checked
+
+The bring-up run leaves out the refresh because a refresh that may fire at
+any time would bring up any peer that waits for an AFC, and hide the rules
+that make bring-up converge on their own.
+
+Link model results
+~~~~~~~~~~~~~~~~~~
+
+``make model`` on the development machine (8 hardware threads, shared with
+other jobs at a load of about 15 to 25):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Time (s)
+     - Result
+   * - ``link_traffic``
+     - 1,050,437
+     - 36
+     - pass
+   * - ``link_reset``
+     - 404,109
+     - 13
+     - pass
+   * - ``link_resets``
+     - 1,445,122
+     - 59
+     - pass
+   * - ``link_two_way``
+     - 291,396
+     - 10
+     - pass
+   * - ``link_bringup``
+     - 418,193
+     - 10
+     - pass
+
+A reset run with two packets per end reached about 7 million states and ran
+past the limit while proving liveness, and a two-way run with two-frame
+packets ran past it too, so both were cut down to the sizes above.
+
+What the link model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Time. No timer has a value, so the timer bounds, the 48-cycle replay start
+  and the throughput targets are left to simulation. Because any timer may
+  fire at any step, a single loss can already reach the replay limit, which
+  the model allows as a link down.
+- Words inside frames. A frame is one word, so stray runs, control words
+  inside a frame, wrong lengths, symbol errors, the speculative write and its
+  rewind all appear only as a frame in error. CRC escapes are not modelled.
+- Sequence wrap within a session. A session carries at most four frames, so
+  only the ranges around 0 wrap (an AFC naming the oldest frame less one at
+  the start of a session). The rule that the window stays below half the
+  number space is not exercised.
+- Charges other than one per frame, ``MAX_PAYLOAD``, software enable, disable
+  and restart writes, registers, counters and interrupts. Every end restarts
+  by itself after going down.
+- Several events in one cycle. Each step is atomic, so the meetings listed in
+  the specification's section on where requests meet are not covered.
+- More than two resets in a run, and phase numbers wider than one bit. The
+  model shows that one bit is enough when the phase is kept through a reset,
+  for the channel depth modelled.
+
+Link rules
+~~~~~~~~~~
+
+1. Phase echo (not yet in the specification). Every entry to Init steps an
+   Init phase number. INIT carries the sender's phase and, with the heard
+   flag, the phase of the peer INIT it heard. AFC carries the phase of the
+   peer it heard. An end in Init goes up only on an INIT or AFC that echoes
+   its own current phase. In Init, an INIT with a new phase replaces the one
+   recorded and is answered by an INIT at once. In Up, an INIT without the
+   flag or with a phase other than the recorded one is a peer restart, and a
+   flagged INIT is answered with an AFC only when it echoes our phase. Reset
+   must leave the phase number as it was, because a phase that starts again
+   from its reset value repeats the last one and stale words echo it. The
+   heard flag alone can't tell the peer's answer to this Init phase from an
+   answer to an earlier one. Counting only a peer INIT that arrives after our
+   first INIT still accepts words the peer sent before it saw that INIT,
+   because they were already in the channel.
+2. With the echo, counting only a peer INIT that arrives after our first INIT
+   is no longer needed by the model (``link_reset`` passes without it). It is
+   kept as a second guard.
+3. An AFC that takes an end up is then checked as if received in Up, and its
+   limit is the first of the session.
+4. A packet partly delivered at a link down is cut even if its last frame is
+   committed, and its remaining frames are then dropped by the first-flag
+   rule. The flush of committed frames of an unfinished packet and the
+   first-flag rule are both needed, each for its own case.
+5. An end never takes its first limit from the buffer size in the peer's
+   INIT, because the peer may still hold whole packets of the last session.
+   The first limit comes from an AFC of the session.
+6. The refresh is also what gives credit to both ends when both of them lose
+   the peer's AFC on going up with nothing unacknowledged. Without it both
+   wait for ever.
+7. A protocol error never occurs between two ends that follow the rules. The
+   AFC and NAC ranges are the narrowest that keep it so.
+8. Three rules set the pace of recovery and are not needed for the checks.
+   Switched off one at a time on ``link_traffic``, every check still passes
+   without the AFC that answers a duplicate, without the limit of one NAC per
+   error episode, and without the NAC resend timer. Recovery then waits for
+   the replay timer or the refresh, which only simulation can weigh.
+
+Link counterexamples
+~~~~~~~~~~~~~~~~~~~~
+
+Each case below is reproduced by ``make counterexamples``. The directed tests
+are meant for the scripted-peer environment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trace
+     - Rule
+     - Directed test
+   * - Stale pairing after a restart (the specification as written)
+     - End 0 is reset during bring-up. Each end then goes up on a word that
+       the other sent before it saw the other's latest INIT. End 1 sees end
+       0's new INIT in Up, restarts, and goes up again the same way. End 0
+       sends frame 0, reaches the replay limit and restarts. End 1's INIT
+       from its last Init phase arrives after end 0's first INIT and counts
+       as heard, and end 1's AFC for the old frame 0 takes end 0 up.
+       That AFC names a frame end 0 never sent (protocol error). When a
+       protocol error is taken as a link down, as the specification does,
+       the same pairing with two packets goes on to commit a new session's
+       frame as the second frame of an old packet (mixed packet).
+     - 1
+     - ``link_restart_stale_pairing``
+   * - Phase repeated after a reset
+     - End 1 is reset just after going up, and end 0 after sending frame 0.
+       Each restarts at phase 1, as before its reset. End 1 goes up again on
+       end 0's flagged INIT from before the reset and commits frame 0. End 0
+       then goes up on end 1's AFC for that frame, which echoes phase 1, and
+       it names a frame end 0 never sent in this session (protocol error).
+     - 1
+     - ``link_reset_phase_repeats``
+   * - Peer restart not seen
+     - End 0 is reset while end 1 is up with nothing to send. End 1 ignores
+       the unflagged INITs, sends none itself, and end 0 stays in Init.
+     - INIT without the flag in Up takes the link down
+     - ``link_peer_restart_unseen``
+   * - Bring-up without an answer
+     - End 1 goes up on end 0's flagged INIT and sends nothing that end 0
+       can go up on. End 0's flagged INITs go unanswered, and without the
+       refresh it stays in Init.
+     - AFC on going up and for every flagged INIT in Up
+     - ``link_bringup_lost_init``
+   * - First limit from the INIT
+     - End 1 still holds a whole packet of the last session when both ends
+       come up. End 0 goes up on end 1's INIT with a limit of 2, while end 1
+       advertises 1. End 1's AFC then moves the limit back (protocol error).
+       Without that check end 0 would overrun the buffer.
+     - 5
+     - ``link_first_credit_from_init``
+   * - Unfinished packet kept at a link down
+     - End 1 commits the first frame of a two-frame packet, and the link goes
+       down before the second when end 0 reaches the replay limit. The frame
+       stays in the buffer, is delivered in the next session as the start of
+       a packet, and that session's first packet is joined to it.
+     - 4
+     - ``link_down_partial_packet``
+   * - Tail delivered after a cut
+     - End 1 delivers the first frame of a packet and commits the last one
+       when end 0's restart INIT takes it down. The open packet is cut, and
+       the last frame, whole in the buffer, is then delivered as a packet of
+       its own.
+     - 4
+     - ``link_down_tail_after_cut``
+   * - AFC at the start of a session
+     - The AFC an end sends as it goes up names the frame before 0. The peer
+       has sent nothing, and a range that starts at the oldest
+       unacknowledged frame rejects it as a protocol error.
+     - 7
+     - ``link_afc_at_session_start``
+   * - NAC naming the next frame
+     - End 1 commits frame 0, and a replay of it arrives in error. End 1's
+       NAC names frame 1, which end 0 has not sent, and a range that ends at
+       the newest frame sent rejects it as a protocol error.
+     - 7
+     - ``link_nac_names_next_frame``
+   * - Credit not checked
+     - End 0 sends a third frame against a limit of two, and its credit left
+       exceeds the receive buffer.
+     - new frames only within the credit left
+     - ``link_credit_overrun``
