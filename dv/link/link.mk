@@ -38,3 +38,20 @@ link-run: link-build-pair
 	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
 	$(LINK_BUILD)/pair/tb_link_pair $(subst {seed},$(SEED),$(TB_RUN_FLAGS)) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 include dv/link/peer.mk
+
+# UNIT BENCHES
+# The sender and receiver paths have benches of their own, each with its file
+# list and test list in dv/link/unit.
+LINK_UNIT_BENCHES := sender receiver
+link_unit_top = $(if $(filter sender,$(1)),tb_link_sender,tb_receiver)
+link_unit_filelist = dv/link/unit/$(1)/$(call link_unit_top,$(1)).f
+LINK_UNIT_BUILDS := $(addprefix link-build-unit-,$(LINK_UNIT_BENCHES))
+
+.PHONY: $(LINK_UNIT_BUILDS)
+
+$(LINK_UNIT_BUILDS): link-build-unit-%: $(BUILD)/.dir
+	$(call tb_build,$(call link_unit_top,$*),-f $(call link_unit_filelist,$*),$(LINK_BUILD)/unit/$*,$(LINK_BUILD)/unit_$*.build.log,the link $* bench)
+
+LINK_BUILDS += $(LINK_UNIT_BUILDS)
+LINK_SUITES += $(foreach b,$(LINK_UNIT_BENCHES),--suite link-unit-$(b) dv/link/unit/$(b)/testlist 0 \
+  '$(LINK_BUILD)/unit/$(b)/$(call link_unit_top,$(b)) $(TB_RUN_FLAGS) {plusargs}')
