@@ -54,6 +54,9 @@ LINK_SIM_SUITES = --suite poppy-link-pair $(LINK_PAIR_LIST) 0 \
 
 .PHONY: link-test-sim link-run-sim
 
+LINK_SIM_SUITES += $(foreach b,$(LINK_UNIT_BENCHES),--suite poppy-link-unit-$(b) dv/link/unit/$(b)/testlist 0 \
+  'poppy sim -f $(call link_unit_filelist,$(b)) --top $(call link_unit_top,$(b)) $(POPPY_FLAGS) --seed {seed} {plusargs}')
+
 link-test-sim: $(BUILD)/.dir sim-prepare
 	@$(LINK_RUNNER) $(LINK_SIM_SUITES)
 
