@@ -6,6 +6,7 @@ import sys
 import zlib
 from pathlib import Path
 
+# ENGINE UNITS
 UNITS = ["regs", "cpl", "sqf", "tag", "tx", "rx", "dma", "rtt", "tm", "common"]
 
 # Smallest test that runs each unit's lines, as "bench test seed"
@@ -20,6 +21,35 @@ UNIT_TESTS = {
     "rtt": "top rtt_back_to_back 1",
     "tm": "top late_traffic 1",
     "common": "common common 1",
+}
+
+# LINK UNITS
+# The link block keeps its units in one folder, as rtl/link/mo_link_UNIT.sv with
+# any parts beside it as mo_link_UNIT_*.sv.
+LINK_UNITS = ["regs", "ctl", "framer", "sender", "receiver", "deliver"]
+
+LINK_UNIT_TESTS = {
+    "regs": "link-peer registers 1",
+    "ctl": "link-pair pair_restart 1",
+    "framer": "link-sender sender_basic 1",
+    "sender": "link-sender sender_errors 1",
+    "receiver": "link-receiver rx_unit_errors 1",
+    "deliver": "link-receiver rx_unit_down_random 1",
+}
+
+
+def engine_files(root, unit):
+    return sorted((root / "rtl" / unit).glob("mo_*.sv"))
+
+
+def link_files(root, unit):
+    folder = root / "rtl" / "link"
+    return sorted(set(folder.glob(f"mo_link_{unit}.sv")) | set(folder.glob(f"mo_link_{unit}_*.sv")))
+
+
+UNIT_SETS = {
+    "engine": (UNITS, UNIT_TESTS, engine_files),
+    "link": (LINK_UNITS, LINK_UNIT_TESTS, link_files),
 }
 
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
@@ -58,10 +88,10 @@ def classify(text):
     return "control" if names and CONTROL_NAME.search(names[-1]) else "data"
 
 
-def candidates(root, operators):
+def candidates(root, operators, units, unit_files):
     rows = []
-    for unit in UNITS:
-        for path in sorted((root / "rtl" / unit).glob("mo_*.sv")):
+    for unit in units:
+        for path in unit_files(root, unit):
             if path.name.endswith("_pkg.sv"):
                 continue
             in_body = True
@@ -107,13 +137,16 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="dv/mutants/seed")
     parser.add_argument("--operators", default="dv/mutants/operators.tsv")
+    parser.add_argument("--units", choices=sorted(UNIT_SETS), default="engine",
+                        help="the unit set to draw from")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
 
     root = Path(args.root)
+    units, unit_tests, unit_files = UNIT_SETS[args.units]
     operators = read_operators(root / args.operators)
     table = root / args.table
-    pool = candidates(root, operators)
+    pool = candidates(root, operators, units, unit_files)
     by_key = {f"{file}:{number}": (unit, file, number, line, usable) for unit, file, number, line, usable in pool}
     if args.list:
         for key, (unit, _, _, line, usable) in by_key.items():
@@ -134,7 +167,7 @@ def main():
         keys = [k for k, v in by_key.items() if classify(code_part(v[3])) == kind and k not in taken]
         order = shuffled(keys, root / args.seed)
         per_unit = {}
-        limit = -(-share // len(UNITS))
+        limit = -(-share // len(units))
         while len([p for p in picked if p[0] == kind]) < share and order:
             progress = False
             for key in list(order):
@@ -159,7 +192,7 @@ def main():
         unit, file, number, line, usable = by_key[key]
         operator, new_line = mutate(line, usable, key)
         lines.append("\t".join([f"m{next_id:03d}", file, str(number), kind, operator, line.strip(), new_line.strip(),
-                                UNIT_TESTS[unit]]))
+                                unit_tests[unit]]))
         next_id += 1
     with open(table, "a") as out:
         out.write("\n".join(lines) + "\n")
