@@ -217,17 +217,27 @@ coverage-report:
 # MUTANTS
 # Each mutant is applied to a copy of the tree and its test runs in the
 # simulator. MUTANT_TOP_SIM and MUTANT_UNIT_SIM come from the tools include,
-# with {bench}, {seed} and {plusargs} filled in per run.
+# with {bench}, {seed} and {plusargs} filled in per run, and so does
+# MUTANT_LINK_SIM_<bench> for each link bench that a row can name as link-<bench>.
 MUTANT_TIMEOUT ?= 600
+MUTANT_LINK_BENCHES := pair peer sender receiver
+MUTANT_RUN = $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
+  --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' \
+  $(foreach b,$(MUTANT_LINK_BENCHES),--bench-command 'link-$(b)=$(MUTANT_LINK_SIM_$(b))') \
+  $(if $(ONLY),--only $(ONLY))
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-link mutants-draw
 
+# New rows over the link units: make mutants-draw MUTANT_UNITS=link
 mutants-draw:
-	@$(PYTHON) dv/mutants/draw.py
+	@$(PYTHON) dv/mutants/draw.py $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
-	  --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' $(if $(ONLY),--only $(ONLY))
+	@$(MUTANT_RUN) --work $(BUILD)/mutants
+
+# The link rows alone
+mutants-link:
+	@$(MUTANT_RUN) --work $(BUILD)/mutants-link --under rtl/link
 
 # A waived survivor is proved equal to the design by eqy. Its module is read
 # from a copy of rtl/ and from a second copy with the mutant applied, so the

@@ -45,9 +45,16 @@ def read_waivers(path):
     return waivers
 
 
+# Benches with a command of their own (the link benches) take it, "top" is the
+# engine's top level, and any other bench is an engine unit bench.
 def command_for(test, templates):
     bench, name, seed = test.split()
-    template = templates["top"] if bench == "top" else templates["unit"]
+    if bench in templates["benches"]:
+        template = templates["benches"][bench]
+    elif bench.startswith("link-"):
+        raise ValueError(f"no simulator command given for the {bench} bench")
+    else:
+        template = templates["top"] if bench == "top" else templates["unit"]
     plusargs = f"+TEST={name} +SEED={seed}"
     return template.replace("{bench}", bench).replace("{seed}", seed).replace("{plusargs}", plusargs)
 
@@ -144,22 +151,38 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--top-command", required=True)
     parser.add_argument("--unit-command", required=True)
+    parser.add_argument("--bench-command", action="append", default=[], metavar="BENCH=COMMAND",
+                        help="the command template of one named bench, such as link-pair")
+    parser.add_argument("--under", help="run only the rows whose file lies in this folder")
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
 
     if not args.top_command.strip() or not args.unit_command.strip():
         sys.exit("error: no simulator command given for the mutant runs")
+    benches = {}
+    for item in args.bench_command:
+        bench, _, template = item.partition("=")
+        if not template.strip():
+            sys.exit(f"error: no simulator command given for the {bench} bench")
+        benches[bench.strip()] = template
     root = Path.cwd()
     work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
-    templates = {"top": args.top_command, "unit": args.unit_command}
+    templates = {"top": args.top_command, "unit": args.unit_command, "benches": benches}
     if not Path(args.table).exists():
         sys.exit(f"error: {args.table} is missing; draw the mutants with dv/mutants/draw.py first")
     rows = read_table(args.table)
+    if args.under:
+        rows = [row for row in rows if row["file"].startswith(args.under.rstrip("/") + "/")]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     if not rows:
         sys.exit(f"error: no mutants to run in {args.table}")
+    for row in rows:
+        try:
+            command_for(row["test"], templates)
+        except ValueError as error:
+            sys.exit(f"error: {row['id']}: {error}")
     waivers = read_waivers(args.waivers)
     start = time.monotonic()
 
