@@ -269,6 +269,13 @@ gate-test:
 MUTANT_SIM_FLAGS := --timescale 1ns/1ps --error-exit 1
 MUTANT_TOP_SIM = poppy sim -f $(TB_FILELIST) --top $(TB_TOP) $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_UNIT_SIM = poppy sim -f dv/unit/{bench}/tb_{bench}.f --top tb_{bench} $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_pair = poppy sim $(LINK_PAIR_SOURCES) --top tb_link_pair $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_peer = poppy sim -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_DIR)/tb_link_pkg.sv \
+  $(LINK_TB_DIR)/tb_link_peer.sv --top tb_link_peer $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_sender = poppy sim -f dv/link/unit/sender/tb_link_sender.f --top tb_link_sender \
+  $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_receiver = poppy sim -f dv/link/unit/receiver/tb_receiver.f --top tb_receiver \
+  $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 
 # LINK PEER BENCH IN THE SECOND SIMULATOR
 # dv/link/peer.mk adds this suite to the link tests when it is defined.
