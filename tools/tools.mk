@@ -276,6 +276,8 @@ MUTANT_LINK_SIM_sender = poppy sim -f dv/link/unit/sender/tb_link_sender.f --top
   $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_LINK_SIM_receiver = poppy sim -f dv/link/unit/receiver/tb_receiver.f --top tb_receiver \
   $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_receiver-odd = poppy sim -f dv/link/unit/receiver/tb_receiver.f --top tb_receiver \
+  -DLINK_ODD_BUFFER $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 
 # LINK PEER BENCH IN THE SECOND SIMULATOR
 # dv/link/peer.mk adds this suite to the link tests when it is defined.
