@@ -220,7 +220,7 @@ coverage-report:
 # with {bench}, {seed} and {plusargs} filled in per run, and so does
 # MUTANT_LINK_SIM_<bench> for each link bench that a row can name as link-<bench>.
 MUTANT_TIMEOUT ?= 600
-MUTANT_LINK_BENCHES := pair peer sender receiver
+MUTANT_LINK_BENCHES := pair peer sender receiver receiver-odd
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
   --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' \
   $(foreach b,$(MUTANT_LINK_BENCHES),--bench-command 'link-$(b)=$(MUTANT_LINK_SIM_$(b))') \
@@ -242,7 +242,7 @@ mutants-link:
 # A waived survivor is proved equal to the design by eqy. Its module is read
 # from a copy of rtl/ and from a second copy with the mutant applied, so the
 # proof fails if the row no longer matches its line.
-EQUIV_MUTANTS := m025
+EQUIV_MUTANTS := m025 m041
 MUTANT_EQUIV_DIR = $(BUILD)/mutant-equiv
 
 .PHONY: mutant-equiv $(addprefix mutant-equiv-,$(EQUIV_MUTANTS))

@@ -5,6 +5,9 @@ module tb_receiver;
 
 `ifdef LINK_SMALL
   localparam mo_link_cfg_t Cfg = MoLinkSmallCfg;
+`elsif LINK_ODD_BUFFER
+  // A buffer size that is not a power of two, so that the buffer wraps by its size
+  localparam mo_link_cfg_t Cfg = '{BufWords: 384, TableDepth: 64, RxFrames: 48};
 `else
   localparam mo_link_cfg_t Cfg = MoLinkDefaultCfg;
 `endif
@@ -1047,6 +1050,45 @@ module tb_receiver;
     check_limit();
   endtask
 
+  // BUFFER WRAP
+  int wrap_writes = 0;  // writes to the last buffer word
+  int wild_writes = 0;  // writes past the buffer
+
+  always @(posedge clk) begin
+    if (rst_n && buf_wr) begin
+      if (int'(buf_wr_addr) == Cfg.BufWords - 1) wrap_writes <= wrap_writes + 1;
+      if (int'(buf_wr_addr) >= Cfg.BufWords) wild_writes <= wild_writes + 1;
+    end
+  end
+
+  // Frames of 23 words straddle the end of the buffer at ever new points, and
+  // delivery must read them back across it.
+  task automatic test_buffer_wrap();
+    int words;
+    bring_up();
+    gap_percent = 0;
+    ready_percent = 60;
+    max_payload = 184;
+    words = 0;
+    while (words < 4 * Cfg.BufWords) begin
+      int length;
+      length = $urandom_range(600, 150);
+      make_packet(length);
+      words += ref_words(length);
+      send_all(0, 0);
+    end
+    wait_delivered();
+    check_counts();
+    check_limit();
+    if (wrap_writes < 3 || wild_writes != 0) begin
+      $error("buffer wrapped %0d times with %0d writes past it, want 3 or more and none",
+             wrap_writes, wild_writes);
+      errors++;
+    end
+    $display("buffer wrap: %0d words in %0d packets, %0d wraps of a %0d-word buffer", words,
+             sent_packets.size(), wrap_writes, Cfg.BufWords);
+  endtask
+
   // MAIN
   string test_name;
   int    seed;
@@ -1070,6 +1112,7 @@ module tb_receiver;
       "rx_unit_states": test_states();
       "rx_unit_down": test_down();
       "rx_unit_down_random": test_down_random();
+      "rx_unit_buffer_wrap": test_buffer_wrap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);
