@@ -334,7 +334,8 @@ module tb_receiver;
     for (int i = 0; i < frame.payload.size(); i++) begin
       logic [WordWidth-1:0] word;
       word = frame.payload[i];
-      if (damage == FrameCrc && i == frame.payload.size() / 2) word[$urandom_range(63)] ^= 1'b1;
+      if (damage == FrameCrc && i == frame.payload.size() / 2)
+        word = word ^ (64'd1 << $urandom_range(63));
       if (damage == FrameBroken && i == frame.payload.size() / 2) begin
         logic [WordWidth-1:0] afc;
         afc = ref_seal({8'hC1, 8'($urandom), 16'($urandom), 32'h0});
@@ -669,7 +670,7 @@ module tb_receiver;
           end
           1: begin
             word = ref_seal({8'hE6, 8'($urandom), 48'h0});
-            word[$urandom_range(63, 16)] ^= 1'b1;
+            word = word ^ (64'd1 << $urandom_range(63, 16));
             put(word, 1);
             exp_ctrl_error++;
           end
