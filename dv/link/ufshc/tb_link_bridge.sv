@@ -471,17 +471,24 @@ module tb_link_bridge #(
   // PORT ASSERTIONS
   for (genvar side = 0; side < Sides; side++) begin : g_ports
     logic [64:0] phy_word;
+    logic [64:0] last_word;
+    bit last_held;
     assign phy_word = {phy_tx_ctrl[side], phy_tx_data[side]};
+
+    // The concurrent form of this check failed in Verilator on cycles where
+    // the word was held, so it is checked here by hand.
+    always @(posedge clk_i) begin
+      if (rst_n && last_held && (phy_tx_valid[side] !== 1'b1 || phy_word !== last_word))
+        tb_log::error($sformatf("link %0d: PHY word 0x%017x held without ready became valid %b word 0x%017x, ready %b",
+                                side, last_word, phy_tx_valid[side], phy_word, phy_tx_ready[side]));
+      last_held = rst_n && phy_tx_valid[side] && !phy_tx_ready[side];
+      last_word = phy_word;
+    end
 
     a_reset_quiet :
     assert property (@(posedge clk_i) !rst_n |-> !phy_tx_valid[side] && !irq[side] && !axil_rsp[side].aw_ready
                      && !axil_rsp[side].w_ready && !axil_rsp[side].b_valid && !axil_rsp[side].ar_ready && !axil_rsp[side].r_valid)
     else tb_log::error($sformatf("link %0d: a port is active in reset", side));
-
-    a_phy_held :
-    assert property (@(posedge clk_i) disable iff (!rst_n)
-                     phy_tx_valid[side] && !phy_tx_ready[side] |=> phy_tx_valid[side] && $stable(phy_word))
-    else tb_log::error($sformatf("link %0d: PHY word changed or withdrawn before it was taken", side));
 
     a_outputs_known :
     assert property (@(posedge clk_i) disable iff (!rst_n)
