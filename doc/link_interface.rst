@@ -332,6 +332,7 @@ count toward bring-up once the peer has been heard, and NACs are ignored. Good
 AFC and NAC words received in Init and Up are counted in AFCS_RECEIVED and
 NACS_RECEIVED whether or not they are acted on. Bad control words in Init are
 counted as in Up. Whether bad control words in Down are counted is free.
+Stray runs in Down and Init are dropped and not counted.
 
 Delivery
 ~~~~~~~~
@@ -448,8 +449,8 @@ takes one read and one write at a time, and the two run independently. Byte
 strobes are honoured. Every access gets an OKAY response. Unmapped addresses
 read as 0 and ignore writes. The configuration registers (0x00C to 0x028)
 ignore writes while ``CTRL.ENABLE`` is set. A write with some byte strobes
-clear is merged with the register's value before the range of the field is
-applied. Counters, ``INT_CAUSE`` and the status registers follow their events
+clear is merged with the register's value, bits outside a register's field
+are ignored, and the range of the field is then applied. Counters, ``INT_CAUSE`` and the status registers follow their events
 within 3 cycles, and ``irq_o`` follows ``INT_CAUSE`` and ``INT_ENABLE`` within
 one more cycle.
 
@@ -523,13 +524,14 @@ one more cycle.
      - 1:0 STATE (0 Down, 1 Init, 2 Up), 6:4 DOWN_CAUSE (0 none, 1 disabled,
        2 peer restart, 3 replay limit, 4 protocol error), 15:8 frames
        unacknowledged (0 to 64), 23:16 frames in the frame table (0 to 64),
-       27:24 replays without progress
+       27:24 replays started since the last AFC that freed a frame
      - 0
    * - 0x034
      - CREDIT
      - RO
-     - 15:0 peer credit left, 31:16 credit limit advertised (both hold
-       their last values in Down)
+     - 15:0 peer credit left (0 in each session until its first AFC), 31:16
+       credit limit advertised (0 until the first session). Both hold their
+       last values in Down.
      - 0
    * - 0x038
      - SEQ
@@ -689,6 +691,8 @@ Configuration
 -------------
 
 ``mo_link_cfg_t`` sets the sizes. The defaults are a 512-word replay buffer,
-a 512-word receive buffer and a 64-frame table. The replay and receive buffers
+a 512-word receive buffer and a 64-frame table. The buffers may hold any
+multiple of 64 words from 64 to 4,096, the frame table 4 to 64 frames, and
+the receive frame FIFO must hold at least the buffer size over 8 frames. The replay and receive buffers
 are tiled from register file macros with one read and one write port, behind
 the common RAM wrapper.
