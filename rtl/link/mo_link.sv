@@ -90,6 +90,8 @@ module mo_link
 
   // RECEIVER
   rx_ctrl_t                        rx_ctrl;
+  rx_ctrl_t                        sender_rx_ctrl;  // AFCs of another phase removed
+  logic                            afc_echoed;
   logic                            commit_valid;
   bytes_t                          commit_bytes;
   logic                            commit_first;
@@ -162,6 +164,11 @@ module mo_link
   );
 
   // LINK CONTROL
+  always_comb begin
+    sender_rx_ctrl = rx_ctrl;
+    sender_rx_ctrl.afc = afc_echoed;
+  end
+
   mo_link_ctl #(
       .Cfg(Cfg)
   ) u_ctl (
@@ -175,6 +182,7 @@ module mo_link
       .session_afc_o   (session_afc),
       .down_cause_o    (down_cause),
       .peer_buf_size_o (peer_buf_size),
+      .afc_echoed_o    (afc_echoed),
       .rx_ctrl_i       (rx_ctrl),
       .commit_i        (commit_valid),
       .frame_bad_i     (frame_bad),
@@ -255,7 +263,7 @@ module mo_link
       .buf_rd_o             (replay_rd),
       .buf_rd_addr_o        (replay_rd_addr),
       .buf_rd_data_i        (replay_rd_data),
-      .rx_ctrl_i            (rx_ctrl),
+      .rx_ctrl_i            (sender_rx_ctrl),
       .ctrl_req_i           (ctrl_req),
       .init_sent_o          (init_sent),
       .nac_sent_o           (nac_sent),

@@ -17,6 +17,7 @@ module mo_link_ctl
     output logic         session_afc_o,
     output down_cause_e  down_cause_o,
     output credit_t      peer_buf_size_o,
+    output logic         afc_echoed_o,
     // The acknowledged number and the limit are the sender's.
     // verilator lint_off UNUSEDSIGNAL
     input  rx_ctrl_t     rx_ctrl_i,
@@ -66,12 +67,23 @@ module mo_link_ctl
   assign in_init = (state_q == LinkInit);
   assign in_up   = (state_q == LinkUp);
 
+  // PHASES
+  phase_t phase_q;  // own Init phase
+  phase_t peer_phase_q;  // phase of the peer heard
+  logic   echo_ours;
+  logic   peer_same;
+  logic   peer_restart;
+
+  assign echo_ours = (rx_ctrl_i.echo == phase_q);
+  assign peer_same = (rx_ctrl_i.phase == peer_phase_q);
+  assign peer_restart = in_up && rx_ctrl_i.init && (!rx_ctrl_i.heard || !peer_same);
+
   // Down causes
   always_comb begin
     down_cause = DownNone;
     if (!cfg_i.enable) begin
       down_cause = DownDisabled;
-    end else if (in_up && rx_ctrl_i.init && !rx_ctrl_i.heard) begin
+    end else if (peer_restart) begin
       down_cause = DownPeer;
     end else if (replay_limit_i) begin
       down_cause = DownReplay;
@@ -96,10 +108,13 @@ module mo_link_ctl
   logic [2:0] init_queued_q;  // INITs taken by the sender, not yet accepted
   logic [2:0] init_older_q;  // of those, INITs taken in an earlier phase
   logic hear;
+  logic hear_new;  // first INIT of the peer, or one of a new peer phase
   logic session_afc_q;
 
   assign hear = in_init && rx_ctrl_i.init && init_out_q;
-  assign up_go = in_init && ((hear && rx_ctrl_i.heard) || (rx_ctrl_i.afc && session_afc_q));
+  assign hear_new = hear && (!heard_q || !peer_same);
+  assign up_go = in_init && echo_ours &&
+      ((hear && rx_ctrl_i.heard) || (rx_ctrl_i.afc && session_afc_q));
 
   assign enter_init = init_go;
   assign enter_up = up_go && !go_down;
@@ -139,6 +154,8 @@ module mo_link_ctl
       up_q          <= 1'b0;
       heard_q       <= 1'b0;
       init_out_q    <= 1'b0;
+      phase_q       <= '0;
+      peer_phase_q  <= '0;
       init_queued_q <= '0;
       init_older_q  <= '0;
       session_afc_q <= 1'b0;
@@ -161,6 +178,13 @@ module mo_link_ctl
       up_q      <= enter_up;
       if (go_down) begin
         down_cause_q <= down_cause;
+      end
+
+      if (enter_init) begin
+        phase_q <= phase_q + 1'b1;
+      end
+      if (hear_new) begin
+        peer_phase_q <= rx_ctrl_i.phase;
       end
 
       if (enter_init || go_down) begin
@@ -209,8 +233,8 @@ module mo_link_ctl
       init_pending_q <= 1'b0;
       init_count_q   <= '0;
     end else begin
-      // The first time the peer is heard, an INIT with the flag goes out at once.
-      init_pending_q <= (init_pending_q && !init_sent_i) || init_due || (hear && !heard_q);
+      // A peer heard first, or in a new phase, gets a flagged INIT at once.
+      init_pending_q <= (init_pending_q && !init_sent_i) || init_due || hear_new;
       if (init_sent_i) begin
         init_count_q <= cfg_i.init_timer;
       end else if (init_count_q != '0) begin
@@ -272,8 +296,8 @@ module mo_link_ctl
   assign frames_due = !afc_sent_i && (afc_frames_q >= cfg_i.afc_frames);
   assign timer_due = !afc_sent_i && unreported_q && (afc_count_q == TimerLast);
   assign refresh_due = !afc_sent_i && (refresh_count_q == TimerLast);
-  assign afc_set = duplicate_i || (rx_ctrl_i.init && rx_ctrl_i.heard) || frames_due ||
-      timer_due || refresh_due;
+  assign afc_set = duplicate_i || (rx_ctrl_i.init && rx_ctrl_i.heard && peer_same && echo_ours) ||
+      frames_due || timer_due || refresh_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -329,6 +353,9 @@ module mo_link_ctl
   assign down_cause_o = down_cause_q;
   assign peer_buf_size_o = peer_buf_size_q;
 
+  // The sender takes an AFC of the session only when it echoes our phase.
+  assign afc_echoed_o = rx_ctrl_i.afc && echo_ours;
+
   always_comb begin
     ctrl_req_o = '0;
     ctrl_req_o.init = init_pending_q;
@@ -339,6 +366,8 @@ module mo_link_ctl
     ctrl_req_o.nac_seq = expected_seq_i;
     ctrl_req_o.afc_seq = expected_seq_i - 1'b1;
     ctrl_req_o.afc_limit = credit_limit_i;
+    ctrl_req_o.phase = phase_q;
+    ctrl_req_o.echo = peer_phase_q;
   end
 
   always_comb begin
@@ -377,6 +406,28 @@ module mo_link_ctl
   assert property (down_o |-> down_cause_o != DownNone);
   session_afc_a :
   assert property (session_afc_o == (in_up || (in_init && heard_q)));
+
+  // Phases
+  phase_step_a :
+  assert property (session_o |-> phase_q == $past(phase_q) + 1'b1);
+  phase_held_a :
+  assert property (!session_o |-> $stable(phase_q));
+  up_echoes_phase_a :
+  assert property (in_init && state_d == LinkUp |-> rx_ctrl_i.echo == phase_q);
+  up_after_heard_a :
+  assert property (in_init && state_d == LinkUp |-> heard_q || hear);
+  peer_phase_kept_a :
+  assert property (hear_new |=> peer_phase_q == $past(rx_ctrl_i.phase));
+  peer_restart_down_a :
+  assert property (in_up && rx_ctrl_i.init && rx_ctrl_i.phase != peer_phase_q |=>
+                   state_o == LinkDown);
+  new_peer_init_a :
+  assert property (hear_new && !go_down && !up_go |=> ctrl_req_o.init);
+  afc_echo_gate_a :
+  assert property (afc_echoed_o |-> rx_ctrl_i.afc && rx_ctrl_i.echo == phase_q);
+  up_answer_a :
+  assert property (in_up && !go_down && rx_ctrl_i.init && rx_ctrl_i.heard && peer_same &&
+                   echo_ours |=> ctrl_req_o.afc);
 
   // Requests
   init_request_state_a :

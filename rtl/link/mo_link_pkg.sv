@@ -21,6 +21,7 @@ package mo_link_pkg;
   localparam int unsigned WordWidth = 64;
   localparam int unsigned KeepWidth = WordWidth / 8;
   localparam int unsigned SeqWidth = 8;
+  localparam int unsigned PhaseWidth = 8;
   localparam int unsigned CreditWidth = 16;
   localparam int unsigned BytesWidth = 9;  // 1 to 256
   localparam int unsigned FrameWordsWidth = 6;  // 1 to 32
@@ -35,6 +36,7 @@ package mo_link_pkg;
   localparam int unsigned AxilDataWidth = 32;
 
   typedef logic [SeqWidth-1:0] seq_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
   typedef logic [CreditWidth-1:0] credit_t;
   typedef logic [BytesWidth-1:0] bytes_t;
   typedef logic [FrameWordsWidth-1:0] frame_words_t;
@@ -57,6 +59,8 @@ package mo_link_pkg;
   localparam int unsigned LimitLsb = 32;  // AFC credit limit
   localparam int unsigned BufSizeLsb = 40;  // INIT receive buffer words
   localparam int unsigned HeardBit = 39;  // INIT
+  localparam int unsigned PhaseLsb = 24;  // INIT own phase
+  localparam int unsigned EchoLsb = 16;  // INIT and AFC, peer phase echoed
   localparam int unsigned Crc16Lsb = 0;
 
   // Start word fields
@@ -75,11 +79,11 @@ package mo_link_pkg;
   } link_state_e;
 
   typedef enum logic [2:0] {
-    DownNone      = 3'd0,
-    DownDisabled  = 3'd1,
-    DownPeer      = 3'd2,
-    DownReplay    = 3'd3,
-    DownProtocol  = 3'd4
+    DownNone     = 3'd0,
+    DownDisabled = 3'd1,
+    DownPeer     = 3'd2,
+    DownReplay   = 3'd3,
+    DownProtocol = 3'd4
   } down_cause_e;
 
   // REGISTERS
@@ -204,6 +208,8 @@ package mo_link_pkg;
     credit_t limit;     // AFC
     credit_t buf_size;  // INIT
     logic    heard;     // INIT
+    phase_t  phase;     // INIT
+    phase_t  echo;      // INIT and AFC
   } rx_ctrl_t;
 
   // Control words the sender is asked to send, held until sent
@@ -211,11 +217,13 @@ package mo_link_pkg;
     logic    init;
     logic    nac;
     logic    afc;
-    logic    heard;     // INIT
-    credit_t buf_size;  // INIT
-    seq_t    nac_seq;   // expected receive number
-    seq_t    afc_seq;   // last number accepted in order
+    logic    heard;      // INIT
+    credit_t buf_size;   // INIT
+    seq_t    nac_seq;    // expected receive number
+    seq_t    afc_seq;    // last number accepted in order
     credit_t afc_limit;
+    phase_t  phase;      // INIT
+    phase_t  echo;       // INIT and AFC, kept peer phase
   } ctrl_req_t;
 
   // Counter and cause events, one field per counter, each from one unit
@@ -331,12 +339,14 @@ package mo_link_pkg;
     return word;
   endfunction
 
-  function automatic logic [WordWidth-1:0] afc_body(input seq_t seq, input credit_t limit);
+  function automatic logic [WordWidth-1:0] afc_body(input seq_t seq, input credit_t limit,
+                                                    input phase_t echo);
     logic [WordWidth-1:0] word;
     word = '0;
     word[TypeLsb+:8] = TypeAfc;
     word[SeqLsb+:SeqWidth] = seq;
     word[LimitLsb+:CreditWidth] = limit;
+    word[EchoLsb+:PhaseWidth] = echo;
     return word;
   endfunction
 
@@ -348,12 +358,15 @@ package mo_link_pkg;
     return word;
   endfunction
 
-  function automatic logic [WordWidth-1:0] init_body(input credit_t buf_size, input logic heard);
+  function automatic logic [WordWidth-1:0] init_body(input credit_t buf_size, input logic heard,
+                                                     input phase_t phase, input phase_t echo);
     logic [WordWidth-1:0] word;
     word = '0;
     word[TypeLsb+:8] = TypeInit;
     word[BufSizeLsb+:CreditWidth] = buf_size;
     word[HeardBit] = heard;
+    word[PhaseLsb+:PhaseWidth] = phase;
+    word[EchoLsb+:PhaseWidth] = heard ? echo : '0;
     return word;
   endfunction
 

@@ -316,6 +316,8 @@ module mo_link_receiver
       rx_ctrl_q.limit    <= dec_data_q[LimitLsb+:CreditWidth];
       rx_ctrl_q.buf_size <= dec_data_q[BufSizeLsb+:CreditWidth];
       rx_ctrl_q.heard    <= dec_data_q[HeardBit];
+      rx_ctrl_q.phase    <= dec_data_q[PhaseLsb+:PhaseWidth];
+      rx_ctrl_q.echo     <= dec_data_q[EchoLsb+:PhaseWidth];
       ctrl_error_q       <= ctrl_heard && dec_other_q && !ctrl_good;
     end
   end

@@ -300,11 +300,12 @@ module mo_link_sender
 
   always_comb begin
     if (init_wanted) begin
-      ctrl_body = init_body(ctrl_req_i.buf_size, ctrl_req_i.heard);
+      ctrl_body =
+          init_body(ctrl_req_i.buf_size, ctrl_req_i.heard, ctrl_req_i.phase, ctrl_req_i.echo);
     end else if (nac_wanted) begin
       ctrl_body = nac_body(ctrl_req_i.nac_seq);
     end else begin
-      ctrl_body = afc_body(ctrl_req_i.afc_seq, ctrl_req_i.afc_limit);
+      ctrl_body = afc_body(ctrl_req_i.afc_seq, ctrl_req_i.afc_limit, ctrl_req_i.echo);
     end
   end
 
