@@ -84,7 +84,8 @@ Down, Init or Up. ``session_start`` is a one-cycle pulse in the first cycle of
 Init, and every unit resets its per-session state on it. ``link_down`` is a
 one-cycle pulse in the first cycle of Down after Init or Up, and every unit
 flushes on it. ``session_afc`` is high in Up, and in Init once the peer has
-been heard. An AFC received while it is high belongs to the session.
+been heard. An AFC received while it is high belongs to the session when it
+echoes our phase.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +113,8 @@ been heard. An AFC received while it is high belongs to the session.
      - Events that take the link down.
    * - ``rx_ctrl``
      - receiver, ctl and sender
-     - Event. One good AFC, NAC or INIT between frames, in Init or Up.
+     - Event. One good AFC, NAC or INIT between frames, in Init or Up. The
+       sender sees an AFC only when ctl finds our phase in its echo.
    * - ``commit``
      - receiver, deliver and ctl
      - Event. One good in-order frame with its byte count and packet flags,
@@ -183,6 +185,10 @@ Link control
 
 The state register moves Down to Init when a start is wanted and the sender
 is idle, Init to Up on the handshake, and Init or Up to Down on a down cause.
+An 8-bit phase register steps at every entry to Init, and the phase of the
+last peer INIT heard is kept beside it. Both are compared with the fields of
+the received word in parallel, one 8-bit compare each, so an INIT or AFC left
+over from an earlier phase can neither take the link up nor reach the sender.
 A start is wanted when ``CTRL.ENABLE`` rises, on a restart pulse in Down, and
 at every change to Down while ``CTRL.AUTO_RESTART`` is set. We never enter
 Init in the cycle after ``link_down``, because ``tx_busy`` only shows the
@@ -194,9 +200,9 @@ timers are 16-bit down counters loaded with their setting and compared with
 one, so a stage holds one decrement and one compare against a constant.
 
 - INIT is pending at the start of Init, when its timer runs out after the
-  last INIT was taken, and once when the peer is first heard. A peer INIT
-  counts as heard only after our first INIT of the phase was taken, and that
-  INIT always carries the flag clear.
+  last INIT was taken, and when the peer is first heard or heard in a new
+  phase. A peer INIT counts as heard only after our first INIT of the phase
+  was taken, and that INIT always carries the flag clear.
 - NAC is pending on a frame in error while no NAC is outstanding, and again
   when ``NAC_TIMER`` runs out after the last NAC was taken. A commit clears
   the outstanding NAC, its timer and a NAC still pending.
