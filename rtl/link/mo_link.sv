@@ -89,8 +89,8 @@ module mo_link
   seq_t                            oldest_seq;
 
   // RECEIVER
-  rx_ctrl_t                        rx_ctrl;
-  rx_ctrl_t                        sender_rx_ctrl;  // AFCs of another phase removed
+  rx_ctrl_t                        received_ctrl;
+  rx_ctrl_t                        rx_ctrl;  // AFCs of another phase removed
   logic                            afc_echoed;
   logic                            commit_valid;
   bytes_t                          commit_bytes;
@@ -165,8 +165,8 @@ module mo_link
 
   // LINK CONTROL
   always_comb begin
-    sender_rx_ctrl = rx_ctrl;
-    sender_rx_ctrl.afc = afc_echoed;
+    rx_ctrl = received_ctrl;
+    rx_ctrl.afc = afc_echoed;
   end
 
   mo_link_ctl #(
@@ -183,7 +183,7 @@ module mo_link
       .down_cause_o    (down_cause),
       .peer_buf_size_o (peer_buf_size),
       .afc_echoed_o    (afc_echoed),
-      .rx_ctrl_i       (rx_ctrl),
+      .rx_ctrl_i       (received_ctrl),
       .commit_i        (commit_valid),
       .frame_bad_i     (frame_bad),
       .duplicate_i     (duplicate),
@@ -263,7 +263,7 @@ module mo_link
       .buf_rd_o             (replay_rd),
       .buf_rd_addr_o        (replay_rd_addr),
       .buf_rd_data_i        (replay_rd_data),
-      .rx_ctrl_i            (sender_rx_ctrl),
+      .rx_ctrl_i            (rx_ctrl),
       .ctrl_req_i           (ctrl_req),
       .init_sent_o          (init_sent),
       .nac_sent_o           (nac_sent),
@@ -307,7 +307,7 @@ module mo_link
       .tail_frames_o (tail_frames),
       .free_valid_i  (receive_free_valid),
       .free_charge_i (receive_free_charge),
-      .rx_ctrl_o     (rx_ctrl),
+      .rx_ctrl_o     (received_ctrl),
       .frame_bad_o   (frame_bad),
       .duplicate_o   (duplicate),
       .expected_seq_o(expected_seq),
