@@ -100,6 +100,8 @@ tb_link_peer_frame tx_frame;
 bit peer_auto = 1'b1;
 int peer_state = PeerDown;
 bit peer_heard;
+int peer_phase;  // own Init phase, stepped at every peer_start
+int peer_echo;  // phase of the block kept by the peer
 bit peer_init_sent;
 int peer_init_period = 600;
 longint unsigned peer_init_due;
@@ -201,16 +203,17 @@ function automatic bit [63:0] make_end(bit [63:0] start, bit [63:0] payload[$]);
   return tb_link_pkg::end_word(frame_crc(start, payload));
 endfunction
 
-function automatic bit [63:0] make_afc(int seq, int limit);
-  return tb_link_pkg::afc_word(8'(seq), 16'(limit));
+function automatic bit [63:0] make_afc(int seq, int limit, int echo = -1);
+  return tb_link_pkg::afc_word(8'(seq), 16'(limit), 8'(echo < 0 ? peer_echo : echo));
 endfunction
 
 function automatic bit [63:0] make_nac(int seq);
   return tb_link_pkg::nac_word(8'(seq));
 endfunction
 
-function automatic bit [63:0] make_init(int buf_size, bit heard);
-  return tb_link_pkg::init_word(16'(buf_size), heard);
+function automatic bit [63:0] make_init(int buf_size, bit heard, int phase = -1, int echo = -1);
+  return tb_link_pkg::init_word(16'(buf_size), heard, 8'(phase < 0 ? peer_phase : phase),
+                                8'(echo < 0 ? peer_echo : echo));
 endfunction
 
 function automatic bit ctrl_crc_good(bit [63:0] word);

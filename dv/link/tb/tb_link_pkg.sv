@@ -47,6 +47,8 @@ package tb_link_pkg;
     logic [15:0]   limit;      // AFC
     logic [15:0]   buf_words;  // INIT
     bit            heard;      // INIT
+    logic [7:0]    phase;      // INIT, own phase of the sender
+    logic [7:0]    echo;       // INIT, AFC, peer phase echoed
     bit            crc16_ok;   // AFC, NAC, INIT
   } tb_word_fields_t;
 
@@ -147,11 +149,12 @@ package tb_link_pkg;
     return word;
   endfunction
 
-  function automatic logic [63:0] afc_word(logic [7:0] ack, logic [15:0] limit);
+  function automatic logic [63:0] afc_word(logic [7:0] ack, logic [15:0] limit, logic [7:0] echo);
     logic [63:0] word = '0;
     word[63:56] = CodeAfc;
     word[55:48] = ack;
     word[47:32] = limit;
+    word[23:16] = echo;
     return with_crc16(word);
   endfunction
 
@@ -162,11 +165,15 @@ package tb_link_pkg;
     return with_crc16(word);
   endfunction
 
-  function automatic logic [63:0] init_word(logic [15:0] buf_words, bit heard);
+  // The echo is sent as zero while the heard flag is clear
+  function automatic logic [63:0] init_word(logic [15:0] buf_words, bit heard, logic [7:0] phase,
+                                            logic [7:0] echo);
     logic [63:0] word = '0;
     word[63:56] = CodeInit;
     word[55:40] = buf_words;
     word[39] = heard;
+    word[31:24] = phase;
+    word[23:16] = heard ? echo : 8'd0;
     return with_crc16(word);
   endfunction
 
@@ -236,6 +243,8 @@ package tb_link_pkg;
         limit: data[47:32],
         buf_words: data[55:40],
         heard: data[39],
+        phase: data[31:24],
+        echo: data[23:16],
         crc16_ok: data[15:0] == crc16_of(data)
     };
     return fields;
