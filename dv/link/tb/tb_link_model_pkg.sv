@@ -143,6 +143,12 @@ package tb_link_model_pkg;
     bit init_sent;
     int unsigned nacs_accepted;
 
+    // Init phases
+    logic [7:0] phase;  // 0 after reset, stepped at every Init entry
+    bit peer_heard;
+    logic [7:0] peer_phase;
+    tb_history_t peer_phase_history[$];
+
     // Replay start measurement
     bit nac_wait;
     longint unsigned nac_cycle;
@@ -153,6 +159,7 @@ package tb_link_model_pkg;
     function new(string name);
       this.name = name;
       state = StateDown;
+      phase = '0;
     endfunction
 
     // SESSION
@@ -176,6 +183,9 @@ package tb_link_model_pkg;
       replay_active = 1'b0;
       init_sent = 1'b0;
       nac_wait = 1'b0;
+      phase++;
+      peer_heard = 1'b0;
+      peer_phase_history = {};
     endfunction
 
     function bit link_up();
@@ -270,9 +280,9 @@ package tb_link_model_pkg;
         return;
       end
       case (kind)
-        KindAfc: rx_afc(data[55:48], data[47:32]);
+        KindAfc: rx_afc(data[55:48], data[47:32], data[23:16]);
         KindNac: rx_nac(data[55:48]);
-        default: rx_init(data[55:40], data[39]);
+        default: rx_init(data[55:40], data[39], data[31:24], data[23:16]);
       endcase
     endfunction
 
@@ -378,10 +388,15 @@ package tb_link_model_pkg;
     endfunction
 
     // Good control words received
-    function void rx_afc(logic [7:0] ack, logic [15:0] limit);
+    function void rx_afc(logic [7:0] ack, logic [15:0] limit, logic [7:0] echo);
       int unsigned span = seq_distance(oldest - 8'd1, next_new - 8'd1);
       int unsigned reach = seq_distance(oldest - 8'd1, ack);
       count(ModelAfcsReceived);
+      if (echo != phase) begin
+        tb_link_log::note($sformatf("%s: AFC echoing phase %0d ignored in phase %0d", name, echo,
+                                    phase));
+        return;
+      end
       if (state == StateInit) begin
         peer_limit = limit;
         peer_limit_valid = 1'b1;
@@ -437,11 +452,20 @@ package tb_link_model_pkg;
       end
     endfunction
 
-    function void rx_init(logic [15:0] words, bit heard);
+    // The peer counts as heard only once our first INIT of the phase has left.
+    function void rx_init(logic [15:0] words, bit heard, logic [7:0] their_phase,
+                          logic [7:0] echo);
       peer_buf_words = words;
-      if (state == StateUp && !heard) begin
+      if (state == StateUp && (!heard || their_phase != peer_phase)) begin
         tb_link_log::error($sformatf(
-                           "%s: INIT without the heard flag in Up, the peer restarted", name));
+                           "%s: INIT in Up with heard flag %0d and phase %0d (kept %0d), the peer restarted",
+                           name, heard, their_phase, peer_phase));
+      end
+      if (state != StateInit || !init_sent) return;
+      if (!peer_heard || their_phase != peer_phase) begin
+        peer_heard = 1'b1;
+        peer_phase = their_phase;
+        push_history(peer_phase_history, 64'(their_phase));
       end
     endfunction
 
@@ -498,6 +522,10 @@ package tb_link_model_pkg;
       longint unsigned high = buf_words + committed_charge;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: AFC sent with a bad CRC-16", name));
+      tb_link_log::check(data[31:24] == '0, $sformatf("%s: AFC reserved bits set", name));
+      tb_link_log::check(held_within(peer_phase_history, 64'(data[23:16]), taken_from()),
+                         $sformatf("%s: AFC echoes phase %0d, peer phase heard %0d", name,
+                                   data[23:16], peer_phase));
       tb_link_log::check(held_within(expected_history, 64'(next), taken_from()), $sformatf(
                          "%s: AFC acknowledges %0d while the expected number is %0d (%s)",
                          name,
@@ -536,8 +564,18 @@ package tb_link_model_pkg;
                          "%s: INIT sent with a bad CRC-16", name));
       tb_link_log::check(data[55:40] == 16'(buf_words), $sformatf(
                          "%s: INIT carries %0d words", name, data[55:40]));
+      tb_link_log::check(data[38:32] == '0, $sformatf("%s: INIT reserved bits set", name));
+      tb_link_log::check(data[31:24] == phase, $sformatf(
+                         "%s: INIT carries phase %0d in phase %0d", name, data[31:24], phase));
       if (!init_sent)
         tb_link_log::check(!data[39], $sformatf("%s: first INIT of Init has the heard flag", name));
+      if (!data[39])
+        tb_link_log::check(data[23:16] == '0, $sformatf(
+                           "%s: INIT without the heard flag echoes phase %0d", name, data[23:16]));
+      else
+        tb_link_log::check(held_within(peer_phase_history, 64'(data[23:16]), taken_from()),
+                           $sformatf("%s: INIT echoes phase %0d, peer phase heard %0d", name,
+                                     data[23:16], peer_phase));
     endfunction
 
     // Word taken by the PHY
