@@ -37,6 +37,12 @@ localparam int BufWords = 512;
 // Session of the block's transmit side, restarted at each first INIT of an Init phase
 int dut_phase = DutReset;
 bit dut_init_seen;
+int dut_phase_number;  // Init phase of the block, 0 after reset
+int dut_kept_phase = -1;  // peer phase the block should echo, -1 before it hears one
+int dut_kept_phase_before = -1;
+longint unsigned dut_kept_phase_cycle;
+int dut_last_init_echo = -1;
+int dut_last_afc_echo = -1;
 int dut_next_new;  // sequence number of its next new frame
 int dut_oldest;  // oldest frame it has not had acknowledged, as far as it was told
 int dut_charged;
@@ -460,8 +466,9 @@ bit lose_afcs;  // the peer takes no AFC of the block
 // What the block has been given, since its last reset
 int driven_good[NumKinds];
 int driven_faulted[NumKinds];
-bit afc_driven_in_session;  // an AFC reached the block after its first INIT of the phase
+bit afc_driven_in_session;  // an AFC echoing the phase reached the block after its first INIT
 bit init_driven_after_dut_init;
+bit up_word_driven;  // INIT with the flag or AFC echoing the phase, after the peer was heard
 int driven_limit;  // highest credit limit given to the block in its session
 int driven_good_frames;  // frames of the peer's session given intact, any order
 
@@ -563,7 +570,8 @@ function automatic void note_driven(tb_link_peer_word word);
       end_driven_cycle = cycle;
     end
     KindAfc:
-    if (good) begin
+    if (good && word.data[23:16] == 8'(dut_phase_number)) begin
+      if (init_driven_after_dut_init) up_word_driven = 1'b1;
       if (seq_diff(word.data[55:48] + 1, dut_oldest) <= seq_diff(dut_next_new, dut_oldest)) begin
         if (((word.data[55:48] + 1) & 8'hFF) != dut_oldest) oldest_moved_cycle = cycle;
         dut_oldest = (word.data[55:48] + 1) & 8'hFF;
@@ -574,7 +582,16 @@ function automatic void note_driven(tb_link_peer_word word);
         driven_limit = word.data[47:32];
       afc_limit_seen = 1'b1;
     end
-    KindInit: if (good && dut_init_seen) init_driven_after_dut_init = 1'b1;
+    KindInit:
+    if (good && dut_init_seen) begin
+      init_driven_after_dut_init = 1'b1;
+      if (dut_phase != DutUp && word.data[31:24] != dut_kept_phase) begin
+        dut_kept_phase_before = dut_kept_phase;
+        dut_kept_phase = word.data[31:24];
+        dut_kept_phase_cycle = cycle;
+      end
+      if (word.data[39] && word.data[23:16] == 8'(dut_phase_number)) up_word_driven = 1'b1;
+    end
     KindNac: if (good) nac_driven_cycle = cycle;
     default: ;
   endcase
@@ -756,7 +773,7 @@ function automatic void peer_send_nac();
 endfunction
 
 function automatic void peer_send_init();
-  push_word(make_init(peer_buf_size, peer_heard), 1'b1);
+  push_word(make_init(peer_buf_size, peer_heard, peer_phase, peer_echo), 1'b1);
   peer_init_due = cycle + peer_init_period;
 endfunction
 
@@ -764,6 +781,8 @@ endfunction
 function automatic void peer_start();
   peer_state = PeerInit;
   peer_heard = 1'b0;
+  peer_phase = (peer_phase + 1) & 8'hFF;
+  peer_echo = 0;
   peer_expected = 0;
   peer_committed_charge = 0;
   peer_commits_unreported = 0;
@@ -905,12 +924,12 @@ function automatic void observe_tx(bit [63:0] data, bit ctrl);
       check(!tx_in_frame, $sformatf("block sent a %s word inside a frame", kind_name(kind)));
       check(ctrl_crc_good(data), $sformatf(
             "%s word 0x%016x from the block has a wrong CRC-16", kind_name(kind), data));
-      if (kind == KindAfc) check(data[31:16] == '0, "AFC reserved bits set");
+      if (kind == KindAfc) check(data[31:24] == '0, "AFC reserved bits set");
       if (kind == KindNac) check(data[47:16] == '0, "NAC reserved bits set");
-      if (kind == KindInit) check(data[38:16] == '0, "INIT reserved bits set");
-      if (kind == KindAfc) dut_afc(data[55:48], data[47:32], lost);
+      if (kind == KindInit) check(data[38:32] == '0, "INIT reserved bits set");
+      if (kind == KindAfc) dut_afc(data[55:48], data[47:32], data[23:16], lost);
       if (kind == KindNac) dut_nac(data[55:48], lost);
-      if (kind == KindInit) dut_init(data[55:40], data[39], lost);
+      if (kind == KindInit) dut_init(data[55:40], data[39], data[31:24], data[23:16], lost);
     end
     default: check(1'b0, $sformatf("block sent a control word of unknown type 0x%016x", data));
   endcase
@@ -930,6 +949,9 @@ function automatic void dut_new_session();
   afc_driven_in_session = 1'b0;
   afc_limit_seen = 1'b0;
   init_driven_after_dut_init = 1'b0;
+  up_word_driven = 1'b0;
+  dut_kept_phase = -1;
+  dut_kept_phase_before = -1;
   dut_session_cycle = cycle;
   if (dut_tx_expect.size() > 0 || peer_packet.size() > 0) begin
     check(allow_loss, "the block restarted its session with packets in flight");
@@ -940,21 +962,31 @@ function automatic void dut_new_session();
   end
 endfunction
 
-function automatic void dut_init(int buf_size, bit heard, bit lost);
+function automatic void dut_init(int buf_size, bit heard, int phase, int echo, bit lost);
   int since = int'(cycle - dut_last_init_cycle);
+  bit new_echo = heard && echo != dut_last_init_echo;  // sent at once, off the INIT_TIMER beat
   seen_inits++;
   if (heard) seen_inits_heard++;
   check(buf_size == BufWords, $sformatf("INIT carries buffer size %0d", buf_size));
-  if (!heard && dut_phase != DutInitUnheard) begin
+  if (!heard)
+    check(echo == 0, $sformatf("INIT without the heard flag echoes phase %0d", echo));
+  else dut_echo_check("INIT", echo);
+  if (phase != dut_phase_number) begin
+    check(phase == ((dut_phase_number + 1) & 8'hFF), $sformatf(
+          "INIT opens phase %0d after phase %0d", phase, dut_phase_number));
+    check(!heard, "first INIT of an Init phase has the heard flag set");
+    dut_phase_number = phase;
     dut_new_session();
     dut_init_seen = 1'b1;
   end else begin
+    check(heard || dut_phase == DutInitUnheard, "INIT without the heard flag after the peer was heard");
     check(dut_phase != DutUp, "block sent INIT while Up");
     check(dut_phase != DutReset, "first INIT of an Init phase has the heard flag set");
     if (heard) begin
       check(dut_phase == DutInitHeard || init_driven_after_dut_init,
             "block claims to have heard the peer before any INIT reached it");
-      if (dut_phase == DutInitHeard && check_init_period && phy_tx_stall_percent == 0 && !phy_tx_hold)
+      if (dut_phase == DutInitHeard && !new_echo && check_init_period && phy_tx_stall_percent == 0
+          && !phy_tx_hold)
         check(since >= dut_init_timer - 2 && since <= dut_init_timer + 8, $sformatf(
               "INIT with the heard flag resent after %0d cycles with INIT_TIMER %0d",
               since,
@@ -966,33 +998,48 @@ function automatic void dut_init(int buf_size, bit heard, bit lost);
             "INIT resent after %0d cycles with INIT_TIMER %0d", since, dut_init_timer));
   end
   dut_last_init_cycle = cycle;
+  dut_last_init_echo = heard ? echo : -1;
+  if (!peer_auto && !lost) peer_echo = phase;
   if (lost || !peer_auto) return;
 
   // Peer handshake
   if (peer_state == PeerUp) begin
-    if (heard) peer_send_afc();
-    else begin
+    if (!heard || phase != peer_echo) begin
       note("peer sees the block restart");
       peer_start();
       peer_heard = 1'b1;
+      peer_echo  = phase;
       peer_send_init();
-    end
+    end else if (echo == peer_phase) peer_send_afc();
   end else if (peer_state == PeerInit) begin
-    if (!peer_heard) begin
+    if (!peer_heard || phase != peer_echo) begin
       peer_heard = 1'b1;
+      peer_echo  = phase;
       peer_send_init();
     end
-    if (heard) peer_go_up();
+    if (heard && echo == peer_phase) peer_go_up();
   end
 endfunction
 
-function automatic void dut_afc(int ack, int limit, bit lost);
+// The echo must be the peer phase last given to the block. The one before is
+// allowed for a few cycles because the word may have been taken just before.
+function automatic void dut_echo_check(string what, int echo);
+  bit recent = cycle < dut_kept_phase_cycle + link_latency + 24 || phy_tx_stall_percent != 0
+      || phy_tx_hold;
+  check(echo == dut_kept_phase || (recent && echo == dut_kept_phase_before), $sformatf(
+        "%s echoes phase %0d, the block was given phase %0d", what, echo, dut_kept_phase));
+endfunction
+
+function automatic void dut_afc(int ack, int limit, int echo, bit lost);
   seen_afcs++;
   dut_last_afc_cycle = cycle;
   afc_log.push_back(ack);
+  dut_last_afc_echo = echo;
+  dut_echo_check("AFC", echo);
   if (dut_phase != DutUp) begin
     check(dut_phase == DutInitHeard || init_driven_after_dut_init,
           "block sent AFC before hearing the peer");
+    check(up_word_driven, "block went up without an INIT or AFC echoing its phase");
     dut_phase = DutUp;
     dut_first_afc_cycle = cycle;
     dut_last_ack = 8'hFF;
@@ -1012,6 +1059,7 @@ function automatic void dut_afc(int ack, int limit, bit lost);
   dut_limit_seen = 1'b1;
   if (lost || !peer_auto) return;
 
+  if (echo != peer_phase) return;
   if (peer_state == PeerInit && peer_heard) peer_go_up();
   if (peer_state != PeerUp) return;
   peer_afcs_taken++;
@@ -1217,6 +1265,7 @@ task automatic dut_reset(int length = 5);
   repeat (length) @(negedge clk);
   dut_phase = DutReset;
   dut_init_seen = 1'b0;
+  dut_phase_number = 0;
   tx_in_frame = 1'b0;
   seen_new_frames = 0;
   seen_replayed_frames = 0;

@@ -209,7 +209,7 @@ task automatic test_bringup_stale_init();
   phy_tx_hold = 1'b1;
   enable();
   wait_cycles(4);
-  push_word(make_init(BufWords, 1'b1), 1'b1);
+  push_word(make_init(BufWords, 1'b1, 3, 1), 1'b1);
   wait_cycles(link_latency + 40);
   state_expect(LinkInit, -1, "stale INIT");
   check(seen_inits == 0, "INIT left with ready low");
@@ -733,6 +733,152 @@ task automatic test_nac_next_new();
   counter_expect(CntReplays, 0, "REPLAYS");
   state_expect(LinkUp, 0, "after the NAC");
   finish_checks();
+endtask
+
+// INIT PHASES
+// Words of the peer that echo the block's previous phase must not bring it up.
+task automatic test_bringup_stale_echo();
+  int old_phase;
+  int afcs;
+  peer_auto = 1'b0;
+  dut_reset();
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT");
+  check(dut_phase_number == 1, $sformatf("first INIT after reset in phase %0d", dut_phase_number));
+  push_word(make_init(BufWords, 1'b0, 7, 0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  check(dut_last_init_echo == 7, $sformatf("INIT echoes %0d, peer phase 7", dut_last_init_echo));
+  push_word(make_init(BufWords, 1'b1, 7, 1), 1'b1);
+  wait_state(LinkUp, link_latency + 100, "first session");
+  check(dut_last_afc_echo == 7, $sformatf("AFC echoes %0d, peer phase 7", dut_last_afc_echo));
+
+  // Restart of the block alone
+  old_phase = dut_phase_number;
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 500, "disable");
+  afcs = seen_afcs;
+  enable();
+  wait_for(dut_sessions, 2, 100, "first INIT of the new phase");
+  check(dut_phase_number == old_phase + 1, $sformatf(
+        "phase %0d after phase %0d", dut_phase_number, old_phase));
+
+  // The peer's answers to the old phase are still in the channel.
+  push_word(make_init(BufWords, 1'b1, 7, old_phase), 1'b1);
+  push_word(make_afc(8'hFF, 600, old_phase), 1'b1);
+  wait_cycles(link_latency + 200);
+  state_expect(LinkInit, -1, "INIT and AFC echoing the old phase");
+  check(seen_afcs == afcs, "block went up on words of the old phase");
+  check(seen_inits_heard >= 2 && dut_last_init_echo == 7, $sformatf(
+        "block did not answer the peer's INIT, last echo %0d", dut_last_init_echo));
+  counter_expect(CntAfcsReceived, 1, "AFCS_RECEIVED with the stale AFC");
+
+  // The answer to the new phase brings it up.
+  push_word(make_init(BufWords, 1'b1, 7, dut_phase_number), 1'b1);
+  wait_for(seen_afcs, afcs + 1, link_latency + 60, "AFC on going up");
+  state_expect(LinkUp, -1, "INIT echoing the new phase");
+  dut_send(100);
+  wait_cycles(300);
+  check(seen_new_frames == 0, "frame sent before an AFC of the new phase");
+  push_word(make_afc(8'hFF, 600, dut_phase_number), 1'b1);
+  wait_for(seen_new_frames, 1, link_latency + 60, "frame after the AFC of the new phase");
+  push_word(make_afc(0, 600, dut_phase_number), 1'b1);
+  wait_cycles(link_latency + 40);
+  check(dut_tx_expect.size() == 0, "packet not carried");
+  counter_expect(CntAfcsReceived, 3, "AFCS_RECEIVED");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+endtask
+
+// In Up an INIT with the heard flag and a new peer phase is a restart of the peer.
+task automatic test_up_new_peer_phase();
+  int afcs;
+  start_link();
+  traffic(6, 6, 1, 800);
+  drain();
+  wait_cycles(200);
+
+  // Only the phase, not the echo, decides a restart.
+  push_word(make_init(BufWords, 1'b1, peer_phase, (dut_phase_number + 5) & 8'hFF), 1'b1);
+  wait_cycles(link_latency + 100);
+  state_expect(LinkUp, 0, "INIT of the kept phase with another echo");
+
+  reg_write(RegIntCause, 32'hFF);
+  afcs = seen_afcs;
+  push_word(make_init(BufWords, 1'b1, (peer_phase + 1) & 8'hFF, dut_phase_number), 1'b1);
+  wait_state(LinkDown, link_latency + 100, "INIT with a new peer phase");
+  state_expect(LinkDown, 2, "INIT with a new peer phase");
+  cause_expect(8'h04, "INIT with a new peer phase");
+  check(seen_afcs == afcs, "block answered an INIT of a new phase with an AFC");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+
+  // Both ends start again.
+  peer_start();
+  reg_write(RegCtrl, 32'h5);
+  wait_state(LinkUp, 5000, "restart");
+  traffic(6, 6, 1, 800);
+  finish_checks();
+endtask
+
+// In Up an AFC that echoes another phase is counted and changes nothing.
+task automatic test_up_afc_wrong_echo();
+  bit [31:0] seq_before, credit_before, seq_after, credit_after, received;
+  int other;
+  start_link(.replay_timer(4000));
+  traffic(4, 4, 1, 500);
+  drain();
+  peer_afc_enable = 1'b0;
+  dut_send(64);
+  dut_send(64);
+  wait_for(seen_new_frames, seen_new_frames + 2, 400, "frames left unacknowledged");
+  wait_cycles(link_latency + 40);
+  reg_read(RegSeq, seq_before);
+  reg_read(RegCredit, credit_before);
+  read_counter(CntAfcsReceived, received);
+  other = (dut_phase_number + 9) & 8'hFF;
+
+  // One that would acknowledge both frames with more credit, one outside the window
+  push_word(make_afc((dut_next_new - 1) & 8'hFF, (driven_limit + 1000) & 16'hFFFF, other), 1'b1);
+  push_word(make_afc((dut_next_new + 20) & 8'hFF, (driven_limit + 2000) & 16'hFFFF, other), 1'b1);
+  wait_cycles(link_latency + 40);
+  reg_read(RegSeq, seq_after);
+  reg_read(RegCredit, credit_after);
+  check(seq_after[15:0] == seq_before[15:0], $sformatf(
+        "SEQ moved from 0x%04x to 0x%04x on AFCs of another phase", seq_before[15:0],
+        seq_after[15:0]));
+  check(credit_after[15:0] == credit_before[15:0], $sformatf(
+        "credit left moved from %0d to %0d on AFCs of another phase", credit_before[15:0],
+        credit_after[15:0]));
+  counter_expect(CntAfcsReceived, received + 2, "AFCS_RECEIVED");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  state_expect(LinkUp, 0, "AFCs of another phase");
+
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  traffic(4, 4, 1, 500);
+  finish_checks();
+endtask
+
+// In Init a new peer phase replaces the kept one and is answered at once.
+task automatic test_init_new_phase_replaces();
+  int heard_inits;
+  peer_auto = 1'b0;
+  dut_reset();
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT");
+  push_word(make_init(BufWords, 1'b0, 5, 0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  check(dut_last_init_echo == 5, $sformatf("INIT echoes %0d, peer phase 5", dut_last_init_echo));
+  wait_cycles(100);
+
+  heard_inits = seen_inits_heard;
+  push_word(make_init(BufWords, 1'b0, 9, 0), 1'b1);
+  wait_for(seen_inits_heard, heard_inits + 1, link_latency + 40, "INIT for the new peer phase");
+  check(dut_last_init_echo == 9, $sformatf("INIT echoes %0d, peer phase 9", dut_last_init_echo));
+  state_expect(LinkInit, -1, "new peer phase");
+
+  push_word(make_init(BufWords, 1'b1, 9, dut_phase_number), 1'b1);
+  wait_state(LinkUp, link_latency + 100, "INIT echoing the block's phase");
+  check(dut_last_afc_echo == 9, $sformatf("AFC echoes %0d, peer phase 9", dut_last_afc_echo));
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
 endtask
 
 // INIT WHILE UP
@@ -1363,6 +1509,10 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(nac_during_replay)
 `TB_LINK_PEER_TEST(nac_next_new)
 `TB_LINK_PEER_TEST(init_while_up)
+`TB_LINK_PEER_TEST(bringup_stale_echo)
+`TB_LINK_PEER_TEST(up_new_peer_phase)
+`TB_LINK_PEER_TEST(up_afc_wrong_echo)
+`TB_LINK_PEER_TEST(init_new_phase_replaces)
 `TB_LINK_PEER_TEST(down_rx_stalled)
 `TB_LINK_PEER_TEST(reset_dut)
 `TB_LINK_PEER_TEST(reset_first_cycle)
@@ -1405,6 +1555,10 @@ function automatic bit test_known(string name);
     "nac_during_replay": return 1'b1;
     "nac_next_new": return 1'b1;
     "init_while_up": return 1'b1;
+    "bringup_stale_echo": return 1'b1;
+    "up_new_peer_phase": return 1'b1;
+    "up_afc_wrong_echo": return 1'b1;
+    "init_new_phase_replaces": return 1'b1;
     "down_rx_stalled": return 1'b1;
     "reset_dut": return 1'b1;
     "reset_first_cycle": return 1'b1;
