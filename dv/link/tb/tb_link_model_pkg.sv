@@ -393,8 +393,8 @@ package tb_link_model_pkg;
       int unsigned reach = seq_distance(oldest - 8'd1, ack);
       count(ModelAfcsReceived);
       if (echo != phase) begin
-        tb_link_log::note($sformatf("%s: AFC echoing phase %0d ignored in phase %0d", name, echo,
-                                    phase));
+        tb_link_log::note($sformatf(
+                          "%s: AFC echoing phase %0d ignored in phase %0d", name, echo, phase));
         return;
       end
       if (state == StateInit) begin
@@ -453,13 +453,16 @@ package tb_link_model_pkg;
     endfunction
 
     // The peer counts as heard only once our first INIT of the phase has left.
-    function void rx_init(logic [15:0] words, bit heard, logic [7:0] their_phase,
-                          logic [7:0] echo);
+    function void rx_init(logic [15:0] words, bit heard, logic [7:0] their_phase, logic [7:0] echo);
       peer_buf_words = words;
       if (state == StateUp && (!heard || their_phase != peer_phase)) begin
         tb_link_log::error($sformatf(
                            "%s: INIT in Up with heard flag %0d and phase %0d (kept %0d), the peer restarted",
-                           name, heard, their_phase, peer_phase));
+                           name,
+                           heard,
+                           their_phase,
+                           peer_phase
+                           ));
       end
       if (state != StateInit || !init_sent) return;
       if (!peer_heard || their_phase != peer_phase) begin
@@ -523,9 +526,9 @@ package tb_link_model_pkg;
       tb_link_log::check(data[15:0] == crc16_of(data), $sformatf(
                          "%s: AFC sent with a bad CRC-16", name));
       tb_link_log::check(data[31:24] == '0, $sformatf("%s: AFC reserved bits set", name));
-      tb_link_log::check(held_within(peer_phase_history, 64'(data[23:16]), taken_from()),
-                         $sformatf("%s: AFC echoes phase %0d, peer phase heard %0d", name,
-                                   data[23:16], peer_phase));
+      tb_link_log::check(
+          held_within(peer_phase_history, 64'(data[23:16]), taken_from()), $sformatf(
+          "%s: AFC echoes phase %0d, peer phase heard %0d", name, data[23:16], peer_phase));
       tb_link_log::check(held_within(expected_history, 64'(next), taken_from()), $sformatf(
                          "%s: AFC acknowledges %0d while the expected number is %0d (%s)",
                          name,
@@ -573,9 +576,9 @@ package tb_link_model_pkg;
         tb_link_log::check(data[23:16] == '0, $sformatf(
                            "%s: INIT without the heard flag echoes phase %0d", name, data[23:16]));
       else
-        tb_link_log::check(held_within(peer_phase_history, 64'(data[23:16]), taken_from()),
-                           $sformatf("%s: INIT echoes phase %0d, peer phase heard %0d", name,
-                                     data[23:16], peer_phase));
+        tb_link_log::check(
+            held_within(peer_phase_history, 64'(data[23:16]), taken_from()), $sformatf(
+            "%s: INIT echoes phase %0d, peer phase heard %0d", name, data[23:16], peer_phase));
     endfunction
 
     // Word taken by the PHY

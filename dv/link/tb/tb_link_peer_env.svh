@@ -968,8 +968,7 @@ function automatic void dut_init(int buf_size, bit heard, int phase, int echo, b
   seen_inits++;
   if (heard) seen_inits_heard++;
   check(buf_size == BufWords, $sformatf("INIT carries buffer size %0d", buf_size));
-  if (!heard)
-    check(echo == 0, $sformatf("INIT without the heard flag echoes phase %0d", echo));
+  if (!heard) check(echo == 0, $sformatf("INIT without the heard flag echoes phase %0d", echo));
   else dut_echo_check("INIT", echo);
   if (phase != dut_phase_number) begin
     check(phase == ((dut_phase_number + 1) & 8'hFF), $sformatf(
@@ -979,7 +978,8 @@ function automatic void dut_init(int buf_size, bit heard, int phase, int echo, b
     dut_new_session();
     dut_init_seen = 1'b1;
   end else begin
-    check(heard || dut_phase == DutInitUnheard, "INIT without the heard flag after the peer was heard");
+    check(heard || dut_phase == DutInitUnheard,
+          "INIT without the heard flag after the peer was heard");
     check(dut_phase != DutUp, "block sent INIT while Up");
     check(dut_phase != DutReset, "first INIT of an Init phase has the heard flag set");
     if (heard) begin
@@ -998,7 +998,7 @@ function automatic void dut_init(int buf_size, bit heard, int phase, int echo, b
             "INIT resent after %0d cycles with INIT_TIMER %0d", since, dut_init_timer));
   end
   dut_last_init_cycle = cycle;
-  dut_last_init_echo = heard ? echo : -1;
+  dut_last_init_echo  = heard ? echo : -1;
   if (!peer_auto && !lost) peer_echo = phase;
   if (lost || !peer_auto) return;
 

@@ -841,12 +841,15 @@ task automatic test_up_afc_wrong_echo();
   wait_cycles(link_latency + 40);
   reg_read(RegSeq, seq_after);
   reg_read(RegCredit, credit_after);
-  check(seq_after[15:0] == seq_before[15:0], $sformatf(
-        "SEQ moved from 0x%04x to 0x%04x on AFCs of another phase", seq_before[15:0],
-        seq_after[15:0]));
+  check(
+      seq_after[15:0] == seq_before[15:0], $sformatf(
+      "SEQ moved from 0x%04x to 0x%04x on AFCs of another phase", seq_before[15:0], seq_after[15:0]
+      ));
   check(credit_after[15:0] == credit_before[15:0], $sformatf(
-        "credit left moved from %0d to %0d on AFCs of another phase", credit_before[15:0],
-        credit_after[15:0]));
+        "credit left moved from %0d to %0d on AFCs of another phase",
+        credit_before[15:0],
+        credit_after[15:0]
+        ));
   counter_expect(CntAfcsReceived, received + 2, "AFCS_RECEIVED");
   counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
   state_expect(LinkUp, 0, "AFCs of another phase");
