@@ -66,14 +66,17 @@ module tb_link_peer;
       wait (test_done);
     end else check(1'b0, $sformatf("no test named %s", test_name));
     wait_cycles(20);
+    // In Verilator this process carries on past $finish until it next waits, so the
+    // failing branch must not follow the passing one unguarded.
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED %s", test_name);
       $finish;
+    end else begin
+      $display("%0d errors in %0d checks", errors, checks);
+      $display("TEST FAILED %s", test_name);
+      $fatal(1, "test failed");
     end
-    $display("%0d errors in %0d checks", errors, checks);
-    $display("TEST FAILED %s", test_name);
-    $fatal(1, "test failed");
   end
 
   // PORT ASSERTIONS
