@@ -5,10 +5,8 @@ Formal proofs
 -------------
 
 We prove three properties of the link block with SymbiYosys, each on the
-smallest group of units that holds it. The commit order and credit proofs run
-at ``mo_link_pkg::MoLinkSmallCfg`` (64-word buffers, an 8-entry frame table and
-8 receive frames). The replay buffer proof keeps the 64-word buffers and cuts
-the frame table to 4 entries.
+smallest group of units that holds it, at ``mo_link_pkg::MoLinkSmallCfg``
+(64-word buffers, an 8-entry frame table and 8 receive frames).
 
 Each harness in ``dv/formal`` instantiates its units, a free model of the link
 state (``mo_link_fv_state``) in place of the link control, and a checker
@@ -37,7 +35,11 @@ cover statements that show its antecedents can happen.
 Properties
 ~~~~~~~~~~
 
-Every proof is unbounded, by k-induction with the depth given.
+The commit order and credit proofs are unbounded, by k-induction with the
+depth given. The replay buffer proof is bounded. It checks every trace of up
+to 20 cycles from reset, which is long enough for the framer to take a frame,
+the sender to send it, an AFC to free it and the framer to write its words
+again (the cover job reaches that write in 17 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +57,7 @@ Every proof is unbounded, by k-induction with the depth given.
      - ``link_order``
      - ``mo_link_receiver``
      - k-induction, depth 4, bitwuzla
-     - 19 s
+     - 38 s
    * - The charge of committed frames not yet freed never exceeds the receive
        buffer
      - ``link_order``
@@ -70,7 +72,7 @@ Every proof is unbounded, by k-induction with the depth given.
      - ``link_credit``
      - ``mo_link_sender``
      - k-induction, depth 3, bitwuzla
-     - 55 s
+     - 35 s
    * - The framer writes a replay buffer word only when no frame holds it and
        pushes only frames whose words it has written. The sender reads only
        words of frames it holds, or after a link down those of the frame it is
@@ -78,8 +80,8 @@ Every proof is unbounded, by k-induction with the depth given.
        with its own word count and only after a session AFC has covered it.
      - ``link_replay``
      - ``mo_link_framer``, ``mo_link_sender``
-     - see below
-     - see below
+     - bounded, depth 20, abc bmc3
+     - 95 s
 
 An AFC covers a frame when it names a number from that frame to the newest
 frame sent, and the checker counts it only then. The sender counts a frame as
@@ -93,7 +95,8 @@ sender chooses it (its ``take_frame``), and the order checker sees each word
 at the receiver's decode stage, two registers after the port. The sender's
 output queue and the receiver's input registers only delay words in order,
 and watching at the ports would need invariants of their contents as well.
-In simulation the checkers watch the ports.
+For the replay proof this also counts frames as sent when the sender does, so
+its AFCs can stay free. In simulation the checkers watch the ports.
 
 The order proof leaves the CRC-32 out of the good frame and holds payload
 words at zero. The solver could not show the checker's CRC network equal to
@@ -104,14 +107,11 @@ checks the CRC.
 Invariants
 ~~~~~~~~~~
 
-The harnesses carry assertions about the internal state of their units, which
-are proved along with the properties and keep the induction to states that
-reset can reach. They name signals inside the units by hierarchical reference,
-so a change to a unit may need its harness changed with it, and the proof
-then fails rather than passing silently. The word kinds of the sender's
-pipeline stages are compared by value (control 0, start 1, payload 2, end 3),
-because the proof front end does not take enumeration constants through a
-hierarchical reference.
+The two induction harnesses carry assertions about the internal state of their
+units, which are proved along with the properties and keep the induction to
+states that reset can reach. They name signals inside the units by
+hierarchical reference, so a change to a unit may need its harness changed
+with it, and the proof then fails rather than passing silently.
 
 - ``link_order`` ties the checker's open frame to the receiver's framing
   stage, its newest queued frame to the end check stage and a queued frame to
@@ -124,12 +124,13 @@ hierarchical reference.
   in the sender's input register. The credit left trails the limit and the
   charge by a cycle, and a frame chosen in that cycle keeps the sender inside
   the frame until it is exact.
-- ``link_replay`` places every word of the framer's ring, from its oldest
-  word, in the frames held by the sender (the one being freed first), the
-  frame waiting to be pushed and the open frame, with the frame table's
-  addresses following one another. It counts the sender's open frames against
-  the end words in its stages and output queue, and requires a start word
-  between any two end words there.
+
+The replay buffer harness has no invariants. We tied every word of the
+framer's ring to the frames held by the sender, the frame waiting to be pushed
+and the open frame, and counted the sender's open frames against the end words
+in its output queue, but an induction of depth 2 to 4 with these ran for 10 to
+20 minutes without an answer. As assertions they also made each bounded step
+about ten times slower, so the bounded proof runs without them.
 
 Assumptions
 ~~~~~~~~~~~

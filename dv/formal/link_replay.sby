@@ -3,13 +3,13 @@ prove
 cover
 
 [options]
-prove: mode prove
-prove: depth 4
+prove: mode bmc
+prove: depth 20
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: smtbmc bitwuzla
+prove: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

@@ -48,10 +48,10 @@ module mo_link_fv_credit
   seq_t                            next_seq;
   seq_t                            oldest_seq;
   link_events_t                    events;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [   WordWidth-1:0] phy_data;
   logic                            phy_ctrl;
   logic                            phy_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   // RESET AND SETTINGS
   logic                            started_q = 1'b0;

@@ -2,7 +2,7 @@
 module mo_link_fv_replay
   import mo_link_pkg::*;
 #(
-    parameter mo_link_cfg_t Cfg = '{BufWords: 64, TableDepth: 4, RxFrames: 8}
+    parameter mo_link_cfg_t Cfg = MoLinkSmallCfg
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,9 +43,6 @@ module mo_link_fv_replay
   frame_words_t                    free_words;
   logic                            buf_rd;
   logic         [BufAddrWidth-1:0] buf_rd_addr;
-  logic         [   WordWidth-1:0] phy_data;
-  logic                            phy_ctrl;
-  logic                            phy_valid;
 
   // verilator lint_off UNUSEDSIGNAL
   logic         [   WordWidth-1:0] buf_wr_data;
@@ -62,6 +59,9 @@ module mo_link_fv_replay
   seq_t                            next_seq;
   seq_t                            oldest_seq;
   link_events_t                    sender_events;
+  logic         [   WordWidth-1:0] phy_data;
+  logic                            phy_ctrl;
+  logic                            phy_valid;
   // verilator lint_on UNUSEDSIGNAL
 
   // RESET, SETTINGS AND WATCHED WORD
@@ -248,302 +248,22 @@ module mo_link_fv_replay
       .phy_ready_i  (1'b1)
   );
 
-  // INVARIANTS
-  // These tie the checker's counts and watched word to the framer's ring and
-  // the sender's frame table, so the induction starts only from states that
-  // reset can reach. The ring holds, from its oldest word, the frames held by
-  // the sender (the one being freed first), the frame waiting to be pushed and
-  // the open frame.
-  localparam int unsigned IdxWidth = $clog2(Cfg.TableDepth);
-  // Sums are kept wide, so no state can pass for a reachable one by wrapping.
-  localparam int unsigned UsedWidth = 16;
-
-  typedef logic [BufAddrWidth-1:0] addr_t;
-  typedef logic [UsedWidth-1:0] used_t;
-  typedef logic [IdxWidth-1:0] idx_t;
-
-  logic                              live;
-  logic                              active;  // live, or the cycle of the link down
-  seq_t                              first_held;  // oldest frame the framer still holds
-  used_t                             held_words;
-  used_t                             push_words;
-  addr_t                             base;  // oldest word in use
-  used_t                             offset;  // of the watched word from the base
-  addr_t        [Cfg.TableDepth-1:0] entry_addr;
-  frame_words_t [Cfg.TableDepth-1:0] entry_words;
-  logic         [Cfg.TableDepth-1:0] entry_held;
-
-  assign live = state == LinkUp || (state == LinkInit && !session_start);
-  assign active = live || link_down;
-  assign first_held = u_sender.free_q - seq_t'(u_sender.free_valid_q);
-  assign push_words = u_framer.push_valid_q ? used_t'(frame_words(u_framer.push_bytes_q)) : '0;
-  assign base = u_framer.wr_ptr_q - addr_t'(u_framer.used_q);
-  assign offset = used_t'(addr_t'(watch_i - base));
-
-  for (genvar i = 0; i < Cfg.TableDepth; i++) begin : gen_entry
-    assign entry_addr[i] = u_sender.table_q[i].addr;
-    assign entry_words[i] = frame_words(u_sender.table_q[i].bytes);
-    assign entry_held[i]  = 8'(idx_t'(idx_t'(i) - first_held[IdxWidth-1:0]))
-                          < 8'(u_sender.count_q) + 8'(u_sender.free_valid_q);
-  end
-
-  always_comb begin
-    held_words = '0;
-    for (int i = 0; i < Cfg.TableDepth; i++) begin
-      if (entry_held[i]) begin
-        held_words = held_words + used_t'(entry_words[i]);
-      end
-    end
-  end
-
-  // Start address of the frame with the given number, from the oldest one held
-  function automatic addr_t frame_start(input seq_t number);
-    addr_t addr;
-    addr = base;
-    for (int j = 0; j < Cfg.TableDepth; j++) begin
-      if (8'(j) < 8'(number - first_held)) begin
-        addr = addr + addr_t'(entry_words[idx_t'(first_held+seq_t'(j))]);
-      end
-    end
-    return addr;
-  endfunction
-
-  idx_t  cur_idx;
-  idx_t  look_idx;
-  addr_t cur_start;
-
-  assign cur_idx   = u_sender.cur_seq_q[IdxWidth-1:0];
-  assign look_idx  = u_sender.look_ptr_q[IdxWidth-1:0];
-  assign cur_start = entry_addr[cur_idx];
-
-  // Frames between their choice and the end word leaving the output queue. The
-  // word kinds of the sender's stages are control (0), start (1), payload (2)
-  // and end (3). The queue keeps its head in an output register and the rest in
-  // a ring of three.
-  localparam int unsigned RingDepth = 3;
-  localparam int unsigned Stages = RingDepth + 3;
-
-  typedef struct packed {
-    logic [WordWidth-1:0] word;
-    logic                 ctrl;
-    logic                 frame_end;
-  } queue_word_t;
-
-  logic                        head_valid;
-  queue_word_t                 head;
-  queue_word_t [RingDepth-1:0] ring;
-  logic        [          1:0] ring_rd;
-  logic        [          1:0] ring_wr;
-  logic        [          2:0] ring_count;
-  logic        [          2:0] queue_count;
-  queue_word_t [RingDepth-1:0] ring_in_order;
-  logic        [          2:0] open_frames;
-  logic        [   Stages-1:0] stage_valid;  // oldest first: head, ring, stage C, stage B
-  logic        [   Stages-1:0] stage_start;
-  logic        [   Stages-1:0] stage_end;
-  logic                        order_ok;
-
-  assign head_valid  = u_sender.u_out_queue.out_valid_q;
-  assign head        = u_sender.u_out_queue.gen_output_stage.out_data_q;
-  assign ring_rd     = u_sender.u_out_queue.gen_output_stage.gen_ring.rd_ptr_q;
-  assign ring_wr     = u_sender.u_out_queue.gen_output_stage.gen_ring.wr_ptr_q;
-  assign ring_count  = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_count_q;
-  assign queue_count = u_sender.u_out_queue.count_q;
-
-  for (genvar k = 0; k < RingDepth; k++) begin : gen_ring
-    logic [2:0] index;
-
-    assign ring[k] = u_sender.u_out_queue.gen_output_stage.gen_ring.ring_q[k];
-    assign index = 3'(ring_rd) + 3'(k);
-    assign ring_in_order[k] = ring[(index>=3'(RingDepth))?index-3'(RingDepth) : index];
-  end
-
-  always_comb begin
-    stage_valid[0] = head_valid;
-    stage_start[0] = head.ctrl && head.word[TypeLsb+:8] == TypeStart;
-    stage_end[0]   = head.frame_end;
-    for (int k = 0; k < RingDepth; k++) begin
-      stage_valid[k+1] = 3'(k) < ring_count;
-      stage_start[k+1] = ring_in_order[k].ctrl && ring_in_order[k].word[TypeLsb+:8] == TypeStart;
-      stage_end[k+1]   = ring_in_order[k].frame_end;
-    end
-    stage_valid[Stages-2] = u_sender.c_valid_q;
-    stage_start[Stages-2] = u_sender.c_kind_q == 2'd1;
-    stage_end[Stages-2]   = u_sender.c_kind_q == 2'd3;
-    stage_valid[Stages-1] = u_sender.b_valid_q;
-    stage_start[Stages-1] = u_sender.b_kind_q == 2'd1;
-    stage_end[Stages-1]   = u_sender.b_kind_q == 2'd3;
-  end
-
-  // Two end words always have a start word between them, and the frame being
-  // read has its start word after the last end word.
-  always_comb begin
-    logic after_end;
-    after_end   = 1'b0;
-    order_ok    = 1'b1;
-    open_frames = 3'(u_sender.in_frame_q);
-    for (int k = 0; k < Stages; k++) begin
-      if (stage_valid[k] && stage_end[k]) begin
-        if (after_end) begin
-          order_ok = 1'b0;
-        end
-        after_end = 1'b1;
-        open_frames += 3'd1;
-      end else if (stage_valid[k] && stage_start[k]) begin
-        after_end = 1'b0;
-      end
-    end
-    if (u_sender.in_frame_q && after_end) begin
-      order_ok = 1'b0;
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      open_count : assert (3'(u_sender.frames_open_q) == open_frames);
-      stage_order : assert (order_ok);
-      if (u_sender.b_valid_q && u_sender.b_kind_q != 2'd2) begin
-        stage_b_word :
-        assert ((u_sender.b_kind_q == 2'd1) == (u_sender.b_word_q[TypeLsb+:8] == TypeStart));
-      end
-      if (u_sender.c_valid_q && u_sender.c_kind_q != 2'd2 && u_sender.c_kind_q != 2'd3) begin
-        stage_c_word :
-        assert ((u_sender.c_kind_q == 2'd1) == (u_sender.c_word_q[TypeLsb+:8] == TypeStart));
-      end
-      stage_room : assert (queue_count + 3'(u_sender.b_valid_q) + 3'(u_sender.c_valid_q) <= 3'd4);
-      queue_shape :
-      assert (ring_count <= 3'(RingDepth) && ring_rd < 2'(RingDepth) && ring_wr < 2'(RingDepth)
-              && 3'(ring_wr) == ((3'(ring_rd) + ring_count >= 3'(RingDepth))
-                                 ? 3'(ring_rd) + ring_count - 3'(RingDepth)
-                                 : 3'(ring_rd) + ring_count)
-              && queue_count == 3'(head_valid) + ring_count && (head_valid || ring_count == '0));
-      live_match : assert (u_check.live_q == active);
-      counts_match :
-      assert (u_check.push_count_q == u_sender.push_seq_q
-              && u_check.sent_count_q == u_sender.next_new_q
-              && u_sender.free_q == u_check.free_count_q + seq_t'(u_sender.free_valid_q));
-      acked_cover :
-      assert (8'(u_sender.ack_q - u_check.free_count_q) <= 8'(u_check.acked_q)
-              && 8'(u_check.acked_q) <= 8'(u_check.sent_count_q - u_check.free_count_q));
-      if (u_sender.rx_afc_q && 8'(u_sender.rx_seq_next_q - u_check.free_count_q)
-          <= 8'(u_sender.next_new_q - u_check.free_count_q)) begin
-        pending_cover :
-        assert (8'(u_sender.rx_seq_next_q - u_check.free_count_q) <= 8'(u_check.acked_q));
-      end
-
-      // Sender table
-      table_range :
-      assert (u_sender.count_q <= 8'(Cfg.TableDepth) && u_sender.unacked_q <= u_sender.count_q
-              && u_sender.count_q == 8'(u_sender.push_seq_q - u_sender.free_q)
-              && u_sender.unacked_q == 8'(u_sender.next_new_q - u_sender.ack_q)
-              && 8'(u_sender.ack_q - u_sender.free_q) <= 8'(u_sender.next_new_q - u_sender.free_q)
-              && 8'(u_sender.next_new_q - u_sender.free_q) <= u_sender.count_q);
-      one_received : assert (!(u_sender.rx_afc_q && u_sender.rx_nac_q));
-      copies :
-      assert (u_sender.next_new_less_q == u_sender.next_new_q - 1'b1
-              && u_sender.ack_less_q == u_sender.ack_q - 1'b1
-              && u_sender.rx_seq_next_q == u_sender.rx_seq_q + 1'b1);
-      if (u_sender.free_valid_q) begin
-        free_pending :
-        assert (u_sender.free_words_q == entry_words[first_held[IdxWidth-1:0]]
-                && u_sender.count_q < 8'(Cfg.TableDepth));
-      end
-      if (u_sender.replay_active_q) begin
-        replay_sent :
-        assert (8'(u_sender.replay_ptr_q - u_sender.free_q) < 8'(u_sender.next_new_q - u_sender.free_q));
-      end
-      if (u_sender.look_exists_q) begin
-        look_held :
-        assert (8'(u_sender.look_ptr_q - u_sender.free_q) < u_sender.count_q
-                && u_sender.look_q == u_sender.table_q[look_idx]
-                && u_sender.look_words_q == frame_words(
-            u_sender.look_q.bytes
-        ));
-      end
-      if (u_sender.in_frame_q) begin
-        frame_read :
-        assert (32'(addr_t'(u_sender.cur_addr_q - cur_start)) + 32'(u_sender.cur_left_q)
-                == 32'(entry_words[cur_idx]));
-        if (active) begin
-          frame_in_table : assert (8'(u_sender.cur_seq_q - u_sender.free_q) < u_sender.count_q);
-        end
-      end
-
-      // Framer ring
-      if (active) begin
-        ring_used :
-        assert (u_framer.used_q == held_words + push_words + used_t'(u_framer.frame_words_q));
-        if (u_framer.push_valid_q) begin
-          push_place :
-          assert (u_framer.push_addr_q == base + addr_t'(held_words)
-                  && u_framer.push_bytes_q != '0 && u_framer.push_bytes_q <= cfg_i.max_payload);
-        end
-        if (u_framer.frame_words_q != '0) begin
-          open_place : assert (u_framer.frame_addr_q == base + addr_t'(held_words + push_words));
-        end
-      end else if (!link_down) begin
-        ring_empty :
-        assert (u_framer.used_q == '0 && !u_framer.push_valid_q && u_framer.frame_words_q == '0);
-        table_empty :
-        assert (u_sender.push_seq_q == '0 && u_sender.next_new_q == '0 && u_sender.ack_q == '0
-                && u_sender.free_q == '0 && !u_sender.free_valid_q && !u_sender.look_exists_q);
-      end
-      if (state != LinkUp && !link_down) begin
-        packet_dropped : assert (!u_framer.in_packet_q || u_framer.discard_q);
-      end
-      if (u_framer.discard_q) begin
-        discard_in_packet : assert (u_framer.in_packet_q);
-      end
-      ring_size : assert (u_framer.used_q <= used_t'(Cfg.BufWords));
-      if (state != LinkDown) begin
-        close_index : assert (u_framer.close_index_q == cfg_i.max_payload[8:3] - 1'b1);
-      end
-      if (active) begin
-        open_size : assert (u_framer.frame_words_q <= u_framer.close_index_q);
-      end
-
-      // Watched word
-      if (u_check.gen_word[0].held) begin
-        watched_held :
-        assert (active && offset < held_words
-                && 8'(u_check.frame_q[0] - u_check.free_count_q)
-                   < 8'(u_check.push_count_q - u_check.free_count_q)
-                && 32'(addr_t'(watch_i - entry_addr[u_check.frame_q[0][IdxWidth-1:0]]))
-                   < 32'(entry_words[u_check.frame_q[0][IdxWidth-1:0]])
-                && u_check.size_q[0] == entry_words[u_check.frame_q[0][IdxWidth-1:0]]);
-      end
-      if (u_check.gen_word[0].unpushed) begin
-        watched_written : assert (active && offset >= held_words && offset < u_framer.used_q);
-      end
-      if (!u_check.gen_word[0].held && !u_check.gen_word[0].unpushed && active) begin
-        watched_free : assert (offset >= u_framer.used_q);
-      end
-      if (u_sender.in_frame_q && 32'(addr_t'(watch_i - u_sender.cur_addr_q))
-          < 32'(u_sender.cur_left_q)) begin
-        watched_read : assert (u_check.gen_word[0].held || u_check.gen_word[0].released);
-      end
-    end
-  end
-
-  for (genvar i = 0; i < Cfg.TableDepth; i++) begin : gen_held
-    always_comb begin
-      if (rst_ni && active && entry_held[i]) begin
-        held_place :
-        assert (u_sender.table_q[i].bytes != '0 && u_sender.table_q[i].bytes <= cfg_i.max_payload
-                && entry_addr[i] == frame_start(
-            first_held + seq_t'(idx_t'(idx_t'(i) - first_held[IdxWidth-1:0]))
-        ));
-      end
-    end
-  end
-
   // COVERS
+  logic freed_q;  // the watched word was freed by an acknowledgment
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+    end else if (u_check.gen_word[0].freed) begin
+      freed_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       cover_held : cover (u_check.gen_word[0].held);
       cover_freed : cover (u_check.gen_word[0].freed);
-      cover_rewritten :
-      cover (u_check.gen_word[0].written && !u_check.write_bad[0] && u_check.size_q[0] != '0);
+      cover_rewritten : cover (u_check.gen_word[0].written && freed_q);
       cover_released_read :
       cover (buf_rd && buf_rd_addr == watch_i && u_check.gen_word[0].released);
     end

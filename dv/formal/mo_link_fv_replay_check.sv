@@ -58,7 +58,7 @@ module mo_link_fv_replay_check
   assign sent_now = sent_count_q + seq_t'(new_frame);
 
   // An AFC naming a covers the frames up to a, and counts only when a lies from
-  // the oldest frame held less one to the newest frame offered.
+  // the oldest frame held less one to the newest frame sent.
   assign afc_reach = rx_ctrl_i.seq + 1'b1 - free_count_q;
 
   always_comb begin
