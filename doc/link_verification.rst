@@ -32,6 +32,10 @@ up after either, and the proofs cover that as well.
 engine's, as described in the engine's verification notes. Each harness has
 cover statements that show its antecedents can happen.
 
+Times in the table are wall-clock seconds of single runs on the shared machine
+at a load average of about 20. The cover jobs took 48 s (``link_order``), 40 s
+(``link_credit``) and 105 s (``link_replay``).
+
 Properties
 ~~~~~~~~~~
 
@@ -186,7 +190,11 @@ Simulation
 frame descriptors, the replay buffer ports, the receiver's commits and the
 received control words, and follows every replay buffer word at once. The
 order checker there includes the CRC-32. A link testbench lists the three
-checker files and ``mo_link_fv_props.sv`` after the design.
+checker files and ``mo_link_fv_props.sv`` after the design. With them bound,
+eight tests of the two-instance bench (``pair_random`` seeds 1 and 6,
+``pair_faults`` seeds 1 and 4, ``pair_restart``, ``pair_reset_one``,
+``pair_stalls`` and ``perf_errors``, seed 1) passed in the first simulator and
+no assertion fired.
 
 At the port the replay checker counts a frame as sent when its start word is
 offered, a few cycles after the sender has chosen it. An AFC naming a frame
