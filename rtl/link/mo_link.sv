@@ -89,7 +89,9 @@ module mo_link
   seq_t                            oldest_seq;
 
   // RECEIVER
-  rx_ctrl_t                        rx_ctrl;
+  rx_ctrl_t                        received_ctrl;
+  rx_ctrl_t                        rx_ctrl;  // AFCs of another phase removed
+  logic                            afc_echoed;
   logic                            commit_valid;
   bytes_t                          commit_bytes;
   logic                            commit_first;
@@ -162,6 +164,11 @@ module mo_link
   );
 
   // LINK CONTROL
+  always_comb begin
+    rx_ctrl = received_ctrl;
+    rx_ctrl.afc = afc_echoed;
+  end
+
   mo_link_ctl #(
       .Cfg(Cfg)
   ) u_ctl (
@@ -175,7 +182,8 @@ module mo_link
       .session_afc_o   (session_afc),
       .down_cause_o    (down_cause),
       .peer_buf_size_o (peer_buf_size),
-      .rx_ctrl_i       (rx_ctrl),
+      .afc_echoed_o    (afc_echoed),
+      .rx_ctrl_i       (received_ctrl),
       .commit_i        (commit_valid),
       .frame_bad_i     (frame_bad),
       .duplicate_i     (duplicate),
@@ -299,7 +307,7 @@ module mo_link
       .tail_frames_o (tail_frames),
       .free_valid_i  (receive_free_valid),
       .free_charge_i (receive_free_charge),
-      .rx_ctrl_o     (rx_ctrl),
+      .rx_ctrl_o     (received_ctrl),
       .frame_bad_o   (frame_bad),
       .duplicate_o   (duplicate),
       .expected_seq_o(expected_seq),
