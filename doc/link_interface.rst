@@ -450,9 +450,10 @@ strobes are honoured. Every access gets an OKAY response. Unmapped addresses
 read as 0 and ignore writes. The configuration registers (0x00C to 0x028)
 ignore writes while ``CTRL.ENABLE`` is set. A write with some byte strobes
 clear is merged with the register's value, bits outside a register's field
-are ignored, and the range of the field is then applied. Counters, ``INT_CAUSE`` and the status registers follow their events
-within 3 cycles, and ``irq_o`` follows ``INT_CAUSE`` and ``INT_ENABLE`` within
-one more cycle.
+are ignored, and the range of the field is then applied. Counters, ``INT_CAUSE`` and the status registers follow the port
+cycle that causes their event (for a received word, its cycle on the PHY
+receive port) within 8 cycles, and ``irq_o`` follows ``INT_CAUSE`` and
+``INT_ENABLE`` within one more cycle.
 
 .. list-table::
    :header-rows: 1
