@@ -86,7 +86,8 @@ sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 # The checks run side by side in one set of JOBS slots. The coverage run of the
 # unit and top-level lists is also their test run here, so the plain benches are
 # not built, and test-sim runs the rest of what make test runs.
-CI_CHECKS := coverage test-sim formal mutants synth-check lint elab
+CI_CHECKS := coverage test-sim formal mutants synth-check lint elab \
+  link-test-sim link-ufshc-sim mutants-link synth-link
 
 ci:
 	@$(MAKE) --no-print-directory $(sub_jobs) --output-sync=target $(CI_CHECKS)
@@ -142,6 +143,9 @@ top_suite = --suite top $(TESTLIST) 0 '$(BUILD)/tb/$(TB_TOP) $(TB_RUN_FLAGS) {pl
 test: $(BUILD)/.dir
 	@$(MAKE) --no-print-directory $(sub_jobs) test-build-units test-build sim-prepare
 	@$(RUNNER) $(unit_suites) $(top_suite) $(SIM_SUITES)
+
+# The link benches run with the engine's tests.
+test: link-test
 
 # The second simulator's suites alone, which need no build of ours
 test-sim: $(BUILD)/.dir
