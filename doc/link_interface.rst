@@ -395,7 +395,8 @@ Bring-up
   peer phase. A later INIT in Init with another phase replaces the kept one.
 - Init to Up: once the peer has been heard, an INIT with the heard flag that
   echoes the block's own phase, or a good AFC that echoes it, takes the link
-  up (the INIT that makes the peer heard can do so too). The block sends an
+  up (the INIT that makes the peer heard, or one that replaces the kept peer
+  phase, can do so too, and no INIT is then sent for it). The block sends an
   AFC as it goes up. An AFC that takes the link up is also the first AFC of
   the session.
 - An INIT or AFC that the peer sent before it heard the block's current INIT
@@ -406,8 +407,10 @@ Bring-up
   of the receive buffer.
 - In Up the block sends no INIT. Every INIT with the heard flag, the kept
   peer phase and an echo of the block's phase is answered with an AFC, so a
-  peer that lost the last INIT comes up within a round trip. An AFC that does
-  not echo the block's phase is counted and ignored. No data frame is sent
+  peer that lost the last INIT comes up within a round trip. A flagged INIT
+  with the kept phase and another echo is ignored. An AFC that does not echo
+  the block's phase is counted and ignored before any window or credit check,
+  so it is never a protocol error. No data frame is sent
   until an AFC of the session has been received.
 
 Link down
