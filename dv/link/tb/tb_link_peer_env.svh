@@ -978,10 +978,11 @@ function automatic void dut_init(int buf_size, bit heard, int phase, int echo, b
     dut_new_session();
     dut_init_seen = 1'b1;
   end else begin
-    check(heard || dut_phase == DutInitUnheard,
+    check(heard || dut_phase != DutInitHeard,
           "INIT without the heard flag after the peer was heard");
     check(dut_phase != DutUp, "block sent INIT while Up");
-    check(dut_phase != DutReset, "first INIT of an Init phase has the heard flag set");
+    check(dut_phase != DutReset, $sformatf(
+          "first INIT after reset carries phase %0d, expected 1", phase));
     if (heard) begin
       check(dut_phase == DutInitHeard || init_driven_after_dut_init,
             "block claims to have heard the peer before any INIT reached it");
