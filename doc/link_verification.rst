@@ -32,9 +32,10 @@ up after either, and the proofs cover that as well.
 engine's, as described in the engine's verification notes. Each harness has
 cover statements that show its antecedents can happen.
 
-Times in the table are wall-clock seconds of single runs on the shared machine
-at a load average of about 20. The cover jobs took 48 s (``link_order``), 40 s
-(``link_credit``) and 105 s (``link_replay``).
+Times in the table are wall-clock seconds from one run of every formal job,
+the engine's included, two at a time on a shared machine at a load average of
+about 20. The whole run took 6.5 minutes, and the link cover jobs took 25 s
+(``link_order``), 21 s (``link_credit``) and 123 s (``link_replay``).
 
 Properties
 ~~~~~~~~~~
@@ -61,7 +62,7 @@ again (the cover job reaches that write in 17 cycles).
      - ``link_order``
      - ``mo_link_receiver``
      - k-induction, depth 4, bitwuzla
-     - 38 s
+     - 11 s
    * - The charge of committed frames not yet freed never exceeds the receive
        buffer
      - ``link_order``
@@ -76,7 +77,7 @@ again (the cover job reaches that write in 17 cycles).
      - ``link_credit``
      - ``mo_link_sender``
      - k-induction, depth 3, bitwuzla
-     - 35 s
+     - 13 s
    * - The framer writes a replay buffer word only when no frame holds it and
        pushes only frames whose words it has written. The sender reads only
        words of frames it holds, or after a link down those of the frame it is
@@ -85,7 +86,7 @@ again (the cover job reaches that write in 17 cycles).
      - ``link_replay``
      - ``mo_link_framer``, ``mo_link_sender``
      - bounded, depth 20, abc bmc3
-     - 95 s
+     - 112 s
 
 An AFC covers a frame when it names a number from that frame to the newest
 frame sent, and the checker counts it only then. The sender counts a frame as
@@ -193,8 +194,8 @@ order checker there includes the CRC-32. A link testbench lists the three
 checker files and ``mo_link_fv_props.sv`` after the design. With them bound,
 eight tests of the two-instance bench (``pair_random`` seeds 1 and 6,
 ``pair_faults`` seeds 1 and 4, ``pair_restart``, ``pair_reset_one``,
-``pair_stalls`` and ``perf_errors``, seed 1) passed in the first simulator and
-no assertion fired.
+``pair_stalls`` and ``perf_errors``, seed 1) passed in the first simulator,
+and ``pair_faults`` seed 1 passed in the second, with no assertion fired.
 
 At the port the replay checker counts a frame as sent when its start word is
 offered, a few cycles after the sender has chosen it. An AFC naming a frame
