@@ -268,12 +268,8 @@ module mo_link_fv_credit
       table_sent_held : assert (8'(u_sender.next_new_q - u_sender.free_q) <= u_sender.count_q);
       table_acked_sent :
       assert (8'(u_sender.ack_q - u_sender.free_q) <= 8'(u_sender.next_new_q - u_sender.free_q));
-      look_charge :
-      assert (u_sender.look_charge_q == frame_charge(
-          u_sender.look_q.bytes
-      ) && u_sender.look_words_q == frame_words(
-          u_sender.look_q.bytes
-      ));
+      look_charge : assert (u_sender.look_charge_q == frame_charge(u_sender.look_q.bytes));
+      look_words : assert (u_sender.look_words_q == frame_words(u_sender.look_q.bytes));
       if (u_sender.look_exists_q) begin
         look_bytes :
         assert (u_sender.look_q.bytes != '0 && u_sender.look_q.bytes <= cfg_i.max_payload);
@@ -283,8 +279,12 @@ module mo_link_fv_credit
 
   // Entries from the oldest held frame up to the next push hold real frames.
   for (genvar i = 0; i < Cfg.TableDepth; i++) begin : gen_entry
+    logic [IdxWidth-1:0] place;  // from the oldest frame held
+
+    assign place = IdxWidth'(i) - u_sender.free_q[IdxWidth-1:0];
+
     always_comb begin
-      if (rst_ni && 8'(IdxWidth'(IdxWidth'(i) - u_sender.free_q[IdxWidth-1:0])) < u_sender.count_q) begin
+      if (rst_ni && 8'(place) < u_sender.count_q) begin
         entry_bytes :
         assert (u_sender.table_q[i].bytes != '0 && u_sender.table_q[i].bytes <= cfg_i.max_payload);
       end

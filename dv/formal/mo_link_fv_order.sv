@@ -108,7 +108,6 @@ module mo_link_fv_order
       .events_o      (events)
   );
 
-  // PROPERTIES
   // WORDS SEEN
   // The checker sees each word where the receiver decodes it, two registers
   // after the port, so that its frame lines up with the receiver's own.
@@ -122,6 +121,7 @@ module mo_link_fv_order
   assign seen_err   = u_receiver.dec_err_q;
   assign seen_data  = u_receiver.dec_data_q;
 
+  // PROPERTIES
   // The solver cannot show two CRC-32 networks equal in useful time, so the
   // proof leaves the CRC out of the good frame. Simulation checks it.
   mo_link_fv_order_check #(

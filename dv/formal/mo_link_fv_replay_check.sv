@@ -53,7 +53,8 @@ module mo_link_fv_replay_check
 
   assign push_fire = push_valid_i && push_ready_i;
   // The frame that the sender finishes after link down belongs to the old session.
-  assign new_frame = live_q && phy_valid_i && !waiting_q && phy_ctrl_i && phy_data_i[TypeLsb+:8] == TypeStart
+  assign new_frame = live_q && phy_valid_i && !waiting_q && phy_ctrl_i
+                  && phy_data_i[TypeLsb+:8] == TypeStart
                   && phy_data_i[SeqLsb+:SeqWidth] == sent_count_q;
   assign sent_now = sent_count_q + seq_t'(new_frame);
 
