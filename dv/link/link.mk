@@ -14,7 +14,11 @@ link_rtl_sources = rtl/common/mo_ram_pkg.sv $(LINK_RTL_DIR)/mo_link_pkg.sv \
   $(foreach m,$(COMMON),rtl/common/$(m).sv) \
   $(filter-out %_pkg.sv,$(link_rtl_units)) $(LINK_RTL_DIR)/mo_link.sv
 LINK_TB_COMMON = $(addprefix $(LINK_TB_DIR)/,tb_link_pkg.sv tb_link_model_pkg.sv tb_link_channel.sv)
-LINK_PAIR_SOURCES = $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_COMMON) $(LINK_TB_DIR)/tb_link_pair.sv
+# The checks of the three link proofs are bound into every link instance of the benches.
+LINK_FV_CHECKS := $(addprefix dv/formal/,mo_link_fv_order_check.sv mo_link_fv_credit_check.sv \
+  mo_link_fv_replay_check.sv mo_link_fv_props.sv)
+LINK_PAIR_SOURCES = $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_COMMON) $(LINK_TB_DIR)/tb_link_pair.sv \
+  $(LINK_FV_CHECKS)
 
 # Other link benches add their builds and suites here.
 LINK_BUILDS := link-build-pair

@@ -7,7 +7,7 @@ LINK_PEER_LIST := dv/link/tests/testlist_peer
 # after seven minutes. Unoptimized, the build takes about two minutes and the
 # longest test runs in a few seconds.
 LINK_PEER_SOURCES = -CFLAGS -O0 -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) \
-  $(LINK_TB_DIR)/tb_link_pkg.sv $(LINK_TB_DIR)/tb_link_peer.sv
+  $(LINK_TB_DIR)/tb_link_pkg.sv $(LINK_TB_DIR)/tb_link_peer.sv $(LINK_FV_CHECKS)
 
 LINK_BUILDS += link-build-peer
 LINK_SUITES += --suite link-peer $(LINK_PEER_LIST) 0 \
