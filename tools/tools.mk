@@ -286,7 +286,7 @@ MUTANT_LINK_SIM_receiver-odd = poppy sim -f dv/link/unit/receiver/tb_receiver.f 
 # dv/link/peer.mk adds this suite to the link tests when it is defined.
 LINK_PEER_SIM_SUITE = --suite poppy-link-peer $(LINK_PEER_LIST) 0 \
   'poppy sim -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sources) $(LINK_TB_DIR)/tb_link_pkg.sv \
-  $(LINK_TB_DIR)/tb_link_peer.sv --top tb_link_peer $(POPPY_FLAGS) --seed {seed} {plusargs}'
+  $(LINK_TB_DIR)/tb_link_peer.sv $(LINK_FV_CHECKS) --top tb_link_peer $(POPPY_FLAGS) --seed {seed} {plusargs}'
 
 link-build-peer: sim-prepare
 
