@@ -79,7 +79,11 @@ figures of the release are under Measured results and Sign-off.
 | `doc/test_plan.rst` | top-level tests and the cases planned for task management |
 | `doc/protocol_model.rst` | Murphi models of the tag protocol and the recovery pipeline |
 | `doc/verification.rst` | formal proofs, coverage and mutants |
+| `doc/link_interface.rst` | link-layer engine: ports, word formats, credit, replay, link states, registers |
+| `doc/link_architecture.rst` | link-layer engine: units, buffers, pipelining |
+| `doc/link_verification.rst` | link-layer engine: benches, targets, proofs, coverage |
 | `sw/include/mo_ufshc_regs.h` | register offsets and data structure layouts for software |
+| `sw/include/mo_link_regs.h` | link-layer engine register offsets and fields |
 | `tools/README.rst` | tool versions and which tool runs each step |
 
 ## Build and test
@@ -240,6 +244,71 @@ long.
 `mo_dma` has the least setup slack at WC (16.2 ps), on the path from its Data
 In beat input (`din_beat_i`) to the Data In hold register, which carries the
 chip-level input budget of 30% of the period. `mo_tm` has 116.1 ps.
+
+## Link-layer engine
+
+`mo_link` is the first companion block. It sits beneath the transport's two
+link streams and carries UPIU packets over a lossy PHY exactly once and in
+order. Each packet is cut into sequence-numbered frames that stay in a replay
+buffer until the peer acknowledges them, the peer's cumulative credit limits
+what is sent, and a NAC or a timeout replays from the first frame not
+acknowledged. It is usable alone, with its own RTL folder (`rtl/link/`), file
+list (`rtl/link/mo_link.f`), package and configuration struct, register port
+and interrupt. The frame format and handshake are our own.
+
+```
+                AXI4-Lite     irq_o
+                    |           ^
+               +--------------------+
+               |    mo_link_regs    |
+               +--------------------+
+                    |  settings
+               +--------------------+  state, AFC and NAC requests
+               |    mo_link_ctl     |----------------------------+
+               +--------------------+                            |
+                    ^  control words received                    v
+ up_tx  +----------------+  frames   +----------------+  words      phy_tx
+ ------>| mo_link_framer |---------->| mo_link_sender |------------------>
+        +----------------+           +----------------+
+              |        replay buffer (512 words)  ^
+              +-----------------------------------+
+ up_rx  +-----------------+  commits +------------------+           phy_rx
+ <------| mo_link_deliver |<---------| mo_link_receiver |<------------------
+        +-----------------+          +------------------+
+              ^        receive buffer (512 words)  |
+              +------------------------------------+
+```
+
+Features:
+
+- Frames of up to `MAX_PAYLOAD` bytes (8 to 256), a start word, 1 to 32
+  payload words and an end word with a CRC-32. AFC, NAC and INIT control
+  words with a CRC-16. Both CRCs run 64 bits per cycle.
+- A 64-frame window with 8-bit sequence numbers, duplicates answered with an
+  AFC, and cumulative credit in receive buffer words.
+- AFC by count (`AFC_FRAMES`), timer, refresh and after a duplicate. One NAC
+  per error episode, resent by `NAC_TIMER`. Replay on NAC and on
+  `REPLAY_TIMER`, with `REPLAY_LIMIT`.
+- An INIT handshake with a heard flag and an 8-bit phase echoed in INIT and
+  AFC, so words of an earlier phase never bring an end up.
+- Link down on a peer restart, the replay limit or a protocol error, with the
+  flushes of the specification. Automatic or software restart.
+- 16 event counters and 8 interrupt causes.
+- 4 KiB replay and receive buffers in register file macros behind the common
+  RAM wrapper, each with one word in and one word out per cycle.
+
+Target measurements, two ends facing each other through 64-cycle channels
+(`make link-test`, tests of `dv/link/tests/testlist_pair`):
+
+| Target | Requirement | Measured | Test |
+| --- | --- | --- | --- |
+| Throughput, 8 KiB packets both ways, 256-byte frames, `AFC_FRAMES` 4 | payload words on at least 90% of PHY transmit cycles | 92.75% on each end | `perf_throughput` |
+| Transmit latency, idle link, 32-byte packet | start word within 8 cycles of the last upper beat | 6 cycles | `perf_latency` |
+| Receive latency | first upper beat within 8 cycles of the first frame's end word | 7 cycles | `perf_latency` |
+| One frame in 1,000 corrupted | every packet once and in order, at least 80% of the error-free throughput | every packet once and in order, 92.29% and 92.21% against 92.75% | `perf_errors` |
+| Replay start | first replay word within 48 cycles of the NAC | at most 42 cycles over 16 NACs, each during a 256-byte frame | `perf_replay_start` |
+
+LINK_RESULTS_PLACEHOLDER
 
 ## Known issues
 
