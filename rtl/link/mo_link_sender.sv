@@ -98,12 +98,14 @@ module mo_link_sender
   } queue_word_t;
 
   // FRAME TABLE
-  entry_t table_q                                        [Cfg.TableDepth];
+  entry_t table_q                                             [Cfg.TableDepth];
   seq_t   push_seq_q;  // number of the next frame pushed
   seq_t   next_new_q;  // next new frame to send
   seq_t   ack_q;  // oldest unacknowledged frame
   seq_t   free_q;  // oldest frame still held
-  count_t count_q;
+  seq_t   push_seq_less_q;  // push_seq_q - 1
+  count_t count_q;  // entries until the free walk passes them
+  count_t held_q;  // pushed and not acknowledged
   count_t unacked_q;
   logic   push;
   logic   free_go;
@@ -504,6 +506,8 @@ module mo_link_sender
   count_t count_d;
   count_t unacked_d;
   count_t unacked_after_afc;
+  count_t held_d;
+  count_t held_after_afc;
 
   assign push_seq_d = push_seq_q + seq_t'(push);
   assign next_new_d = take_new ? next_new_q + 1'b1 : next_new_q;
@@ -538,6 +542,19 @@ module mo_link_sender
     end
   end
 
+  assign held_after_afc = push ? count_t'(push_seq_q - rx_seq_q)
+                               : count_t'(push_seq_less_q - rx_seq_q);
+
+  always_comb begin
+    if (afc_frees) begin
+      held_d = held_after_afc;
+    end else if (push) begin
+      held_d = held_q + 1'b1;
+    end else begin
+      held_d = held_q;
+    end
+  end
+
   // An AFC that overtook the replay moves it on to the oldest unacknowledged frame.
   assign replay_behind = count_t'(replay_ptr_q - ack_q) > unacked_q;
 
@@ -559,12 +576,14 @@ module mo_link_sender
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       push_seq_q      <= '0;
+      push_seq_less_q <= '1;
       next_new_q      <= '0;
       next_new_less_q <= '1;
       ack_q           <= '0;
       ack_less_q      <= '1;
       free_q          <= '0;
       count_q         <= '0;
+      held_q          <= '0;
       unacked_q       <= '0;
       replay_active_q <= 1'b0;
       replay_ptr_q    <= '0;
@@ -573,12 +592,14 @@ module mo_link_sender
       limit_hit_q     <= 1'b0;
     end else if (flush_i || session_i) begin
       push_seq_q      <= '0;
+      push_seq_less_q <= '1;
       next_new_q      <= '0;
       next_new_less_q <= '1;
       ack_q           <= '0;
       ack_less_q      <= '1;
       free_q          <= '0;
       count_q         <= '0;
+      held_q          <= '0;
       unacked_q       <= '0;
       replay_active_q <= 1'b0;
       replay_ptr_q    <= '0;
@@ -591,9 +612,13 @@ module mo_link_sender
       ack_q           <= ack_d;
       free_q          <= free_d;
       count_q         <= count_d;
+      held_q          <= held_d;
       unacked_q       <= unacked_d;
       replay_active_q <= replay_active_d;
       replay_ptr_q    <= replay_ptr_d;
+      if (push) begin
+        push_seq_less_q <= push_seq_q;
+      end
       if (take_new) begin
         next_new_less_q <= next_new_q;
       end
@@ -679,7 +704,7 @@ module mo_link_sender
       events_q.nac_sent          <= take_nac;
       events_q.afc_sent          <= take_afc;
       events_q.protocol_error    <= protocol_error;
-      events_q.tx_discard_frames <= flush_i ? count_q[6:0] : '0;
+      events_q.tx_discard_frames <= flush_i ? held_q[6:0] : '0;
     end
   end
 
@@ -687,7 +712,7 @@ module mo_link_sender
   assign replay_limit_o        = replay_limit_q;
   assign events_o              = events_q;
   assign unacked_o             = unacked_q;
-  assign table_count_o         = count_q;
+  assign table_count_o         = held_q;
   assign replays_no_progress_o = no_progress_q;
   assign credit_left_o         = credit_left_q;
   assign next_seq_o            = next_new_q;
@@ -732,6 +757,8 @@ module mo_link_sender
   assert property (unacked_q <= count_q);
   count_consistent_a :
   assert property (count_q == count_t'(push_seq_q - free_q));
+  held_consistent_a :
+  assert property (held_q == count_t'(push_seq_q - ack_q) && held_q <= count_q);
   unacked_consistent_a :
   assert property (unacked_q == count_t'(next_new_q - ack_q));
   sent_before_pushed_a :
@@ -752,7 +779,8 @@ module mo_link_sender
   assert property (take_replay |-> count_t'(next_new_q - look_ptr_q) <= count_q
                    && look_ptr_q != next_new_q);
   pointer_pairs_a :
-  assert property (ack_less_q == seq_t'(ack_q - 1'b1) && next_new_less_q == seq_t'(next_new_q - 1'b1));
+  assert property (ack_less_q == seq_t'(ack_q - 1'b1) && next_new_less_q == seq_t'(next_new_q - 1'b1)
+                   && push_seq_less_q == seq_t'(push_seq_q - 1'b1));
   frame_contiguous_a :
   assert property (in_frame_q |-> !(take_init || take_nac || take_afc || take_frame));
   frame_length_a :
