@@ -128,6 +128,32 @@ module mo_link
   link_events_t events;
   link_status_t status;
 
+  // CREDIT STATUS
+  // Both CREDIT fields show kept copies in Down, while the units clear and raise
+  // their own values. The limit is also kept in the first cycle of a session,
+  // because delivery loads the new limit a cycle later.
+  logic    credit_left_hold;
+  logic    credit_limit_hold;
+  credit_t credit_left_kept_q;
+  credit_t credit_limit_kept_q;
+
+  assign credit_left_hold  = (state == LinkDown);
+  assign credit_limit_hold = (state == LinkDown) || session_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_left_kept_q  <= '0;
+      credit_limit_kept_q <= '0;
+    end else begin
+      if (!credit_left_hold) begin
+        credit_left_kept_q <= credit_left;
+      end
+      if (!credit_limit_hold) begin
+        credit_limit_kept_q <= credit_limit;
+      end
+    end
+  end
+
   // Each event field has one driving unit, so OR merges them exactly.
   assign events = ctl_events | framer_events | sender_events | receiver_events | deliver_events;
 
@@ -138,8 +164,8 @@ module mo_link
     status.unacked = unacked;
     status.table_count = table_count;
     status.replays_no_progress = replays_no_progress;
-    status.credit_left = credit_left;
-    status.credit_limit = credit_limit;
+    status.credit_left = credit_left_hold ? credit_left_kept_q : credit_left;
+    status.credit_limit = credit_limit_hold ? credit_limit_kept_q : credit_limit;
     status.next_seq = next_seq;
     status.oldest_seq = oldest_seq;
     status.expected_seq = expected_seq;
@@ -381,6 +407,14 @@ module mo_link
       up_rx_keep_o
   ) && $stable(
       up_rx_last_o
+  ));
+
+  // CREDIT holds in Down
+  credit_kept_a :
+  assert property (credit_left_hold && $past(
+      credit_left_hold
+  ) |-> $stable(
+      {status.credit_left, status.credit_limit}
   ));
 `endif
 
