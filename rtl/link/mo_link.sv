@@ -409,6 +409,10 @@ module mo_link
       up_rx_last_o
   ));
 
+  // A descriptor offered at link down fits in the table
+  discard_bound_a :
+  assert property (link_down |-> 32'(table_count) + 32'(push_valid) <= Cfg.TableDepth);
+
   // CREDIT holds in Down
   credit_kept_a :
   assert property (credit_left_hold && $past(

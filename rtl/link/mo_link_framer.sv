@@ -43,9 +43,12 @@ module mo_link_framer
   localparam int unsigned UsedWidth = BufAddrWidth + 1;
   localparam logic [UsedWidth-1:0] FullCount = UsedWidth'(Cfg.BufWords);
   localparam logic [BufAddrWidth-1:0] LastAddr = BufAddrWidth'(Cfg.BufWords - 1);
+  localparam int unsigned FramesWidth = $clog2(Cfg.TableDepth + 1);
+  localparam logic [FramesWidth-1:0] TableFull = FramesWidth'(Cfg.TableDepth);
 
   typedef logic [BufAddrWidth-1:0] addr_t;
   typedef logic [UsedWidth-1:0] used_t;
+  typedef logic [FramesWidth-1:0] frames_t;
 
   // STATE
   addr_t              wr_ptr_q;
@@ -62,8 +65,10 @@ module mo_link_framer
   logic               push_first_q;
   logic               push_last_q;
   logic               discard_event_q;
+  frames_t            frames_q;  // closed and not yet freed
 
   logic               full;
+  logic               table_blocked;
   logic               push_blocked;
   logic               accept;
   logic               write;
@@ -79,12 +84,16 @@ module mo_link_framer
   assign full = (used_q == FullCount);
   assign push_blocked = push_valid_q && !push_ready_i;
 
+  // A frame starts only while the table has room for it next to every frame
+  // already closed, so a closed frame never waits outside the table.
+  assign table_blocked = (frame_words_q == '0) && (frames_q == TableFull);
+
   // A cut packet is drained at full rate with nothing written, whatever the buffer holds.
   always_comb begin
     if (discard_q) begin
       up_ready_o = 1'b1;
     end else begin
-      up_ready_o = !full && !push_blocked && (in_packet_q || link_up_i);
+      up_ready_o = !full && !table_blocked && !push_blocked && (in_packet_q || link_up_i);
     end
   end
 
@@ -137,6 +146,21 @@ module mo_link_framer
         wr_ptr_q <= (wr_ptr_q == LastAddr) ? '0 : wr_ptr_q + 1'b1;
       end
       used_q <= used_add - used_sub;
+    end
+  end
+
+  // FRAMES IN USE
+  // Frames are counted from their close to their free pulse, which trails the
+  // sender by a cycle, so the count never reads below the table.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frames_q <= '0;
+    end else if (flush_i) begin
+      frames_q <= '0;
+    end else if (write && close && !free_valid_i) begin
+      frames_q <= frames_q + 1'b1;
+    end else if (!(write && close) && free_valid_i) begin
+      frames_q <= frames_q - 1'b1;
     end
   end
 
@@ -244,6 +268,12 @@ module mo_link_framer
   assert property (write |-> !full);
   free_covered_a :
   assert property (free_valid_i |-> used_t'(free_words_i) <= used_q);
+  frames_range_a :
+  assert property (frames_q <= TableFull);
+  frames_freed_a :
+  assert property (free_valid_i |-> frames_q != '0);
+  frame_start_room_a :
+  assert property (write && frame_words_q == '0 |-> frames_q != TableFull);
   free_size_a :
   assert property (free_valid_i |-> free_words_i != '0 && 32'(free_words_i) <= MaxFrameWords);
 

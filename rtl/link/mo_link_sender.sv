@@ -688,6 +688,11 @@ module mo_link_sender
   logic protocol_error_q;
   logic replay_limit_q;
   link_events_t events_q;
+  logic [6:0] discard_frames;
+
+  // A descriptor still offered at link down belongs to a frame already taken
+  // from the upper stream, so it is counted with the table.
+  assign discard_frames = held_q[6:0] + 7'(push_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -704,7 +709,7 @@ module mo_link_sender
       events_q.nac_sent          <= take_nac;
       events_q.afc_sent          <= take_afc;
       events_q.protocol_error    <= protocol_error;
-      events_q.tx_discard_frames <= flush_i ? held_q[6:0] : '0;
+      events_q.tx_discard_frames <= flush_i ? discard_frames : '0;
     end
   end
 

@@ -716,7 +716,7 @@ module tb_link_sender;
     chan_q.delete();
     @(posedge clk);
     flush <= 1'b0;
-    held = int'(table_count);
+    held = int'(table_count) + int'(push_valid);
     wait_cycles(3);
     if (last_discard != held) fail($sformatf("%0d frames discarded, %0d held", last_discard, held));
     if (last_packet_discard != flush_in_packet) fail("packet discard event wrong");
