@@ -1473,6 +1473,167 @@ task automatic test_reset_values();
   expect_reset_values("after a reset in traffic");
 endtask
 
+// FRAME TABLE AND CREDIT AROUND LINK DOWN
+// Sixteen frames freed by one AFC leave the frame table empty, so going down discards nothing.
+task automatic test_table_count_after_afc();
+  int state, cause, unacked, table_count, no_progress;
+  int afcs_before;
+  bit [31:0] discards_before;
+  bit [31:0] value;
+  dut_reset();
+  set_timers(.afc_frames(16));
+  peer_afc_refresh = 1_000_000;
+  bring_up();
+  peer_afc_enable = 1'b0;
+  for (int i = 0; i < 16; i++) dut_send(8);
+  wait_for(seen_new_frames, 16, 2000, "frames sent");
+  wait_cycles(20);
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(state == LinkUp && unacked == 16 && table_count == 16, $sformatf(
+        "before the AFC: state %0d, %0d frames unacknowledged, %0d in the table, expected 2, 16, 16",
+        state,
+        unacked,
+        table_count
+        ));
+  read_counter(CntTxDiscards, discards_before);
+
+  // One AFC for all sixteen, then STATUS after the register lag
+  afcs_before = driven_good[KindAfc];
+  peer_afc_enable = 1'b1;
+  peer_send_afc();
+  for (int i = 0; i < 200 && driven_good[KindAfc] == afcs_before; i++) @(posedge clk);
+  check(driven_good[KindAfc] == afcs_before + 1, "AFC not given to the block");
+  wait_cycles(8);
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(state == LinkUp && unacked == 0 && table_count == 0, $sformatf(
+        "after the AFC: state %0d, %0d frames unacknowledged, %0d in the table, expected 2, 0, 0",
+        state,
+        unacked,
+        table_count
+        ));
+  check(dut_oldest == 16, $sformatf("AFC left frame %0d oldest, expected 16", dut_oldest));
+
+  // Down right after, with nothing left to discard
+  reg_write(RegCtrl, 32'h0);
+  wait_state(LinkDown, 500, "ENABLE cleared");
+  wait_cycles(12);
+  reg_expect(RegStatus, 32'h0000_0010, 32'h00FF_FF73, "STATUS after ENABLE cleared");
+  counter_expect(CntTxDiscards, discards_before, "TX_DISCARDS");
+  reg_read(RegIntCause, value);
+  check(value[2] && !value[7], $sformatf(
+        "INT_CAUSE 0x%02x after going down with an empty table, expected DOWN and no DISCARD",
+        value[7:0]
+        ));
+endtask
+
+// CREDIT keeps its Up values through Down, also once the held packet leaves the buffer.
+task automatic test_credit_held_in_down();
+  bit [31:0] in_up;
+  bit [31:0] value;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 700;
+  start_link();
+  dut_send(200);
+  wait_for(seen_new_frames, 1, 1000, "frame to the peer");
+
+  // One packet committed and held by the upper side
+  up_rx_hold = 1'b1;
+  peer_queue_packet(100);
+  wait_for(peer_frames_sent, 1, 1000, "frame to the block");
+  wait_cycles(300);
+  counter_expect(CntFramesReceived, 1, "FRAMES_RECEIVED");
+  check(up_rx_packets == 0 && up_rx_valid, "held packet not offered upstream");
+  reg_read(RegCredit, in_up);
+  check(
+      in_up[31:16] == BufWords, $sformatf(
+      "CREDIT limit advertised %0d in Up with one frame held, expected %0d", in_up[31:16], BufWords
+      ));
+  check(in_up[15:0] == credit_diff(driven_limit, dut_charged) && in_up[15:0] == 700 - 25, $sformatf(
+        "CREDIT peer credit left %0d in Up, expected %0d", in_up[15:0], 700 - 25));
+
+  // Down with the packet still held
+  reg_write(RegCtrl, 32'h0);
+  wait_state(LinkDown, 500, "ENABLE cleared");
+  for (int i = 0; i < 3; i++) begin
+    wait_cycles(50);
+    reg_read(RegCredit, value);
+    check(value == in_up, $sformatf(
+          "CREDIT 0x%08x in Down before delivery, was 0x%08x in Up", value, in_up));
+  end
+
+  // Delivered in Down, and CREDIT still unchanged
+  up_rx_hold = 1'b0;
+  for (int i = 0; i < 500 && up_rx_packets == 0; i++) @(posedge clk);
+  check(up_rx_packets == 1 && up_rx_cut_packets == 0, $sformatf(
+        "%0d whole and %0d cut packets upstream after release", up_rx_packets, up_rx_cut_packets));
+  for (int i = 0; i < 3; i++) begin
+    wait_cycles(50);
+    reg_read(RegCredit, value);
+    check(value == in_up, $sformatf(
+          "CREDIT 0x%08x in Down after delivery, was 0x%08x in Up", value, in_up));
+  end
+  state_expect(LinkDown, 1, "after delivery");
+endtask
+
+// With the PHY stalled the frame table fills at 64 frames, and going down discards all of them.
+task automatic test_table_full_ready();
+  int state, cause, unacked, table_count, no_progress;
+  int stalled_cycles;
+  bit [31:0] discards_before;
+  bit [31:0] value;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  start_link();
+  read_counter(CntTxDiscards, discards_before);
+  phy_tx_hold = 1'b1;
+  for (int i = 0; i < 70; i++) dut_send(8);
+  wait_cycles(2000);
+
+  // Exactly a full table taken, then ready held low
+  check(up_tx_packets_taken == 64 && up_tx_offset == 0, $sformatf(
+        "%0d packets and %0d bytes taken with the PHY stalled, expected 64 whole packets",
+        up_tx_packets_taken,
+        up_tx_offset
+        ));
+  stalled_cycles = 0;
+  for (int i = 0; i < 200; i++) begin
+    @(posedge clk);
+    if (up_tx_valid && !up_tx_ready) stalled_cycles++;
+  end
+  check(stalled_cycles == 200, $sformatf(
+        "up_tx_ready high in %0d of 200 cycles with the table full", 200 - stalled_cycles));
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(state == LinkUp && table_count == 64, $sformatf(
+        "state %0d and %0d frames in the table, expected 2 and 64", state, table_count));
+
+  // Down with the PHY still stalled
+  reg_write(RegIntCause, 32'hFF);
+  reg_write(RegCtrl, 32'h0);
+  wait_state(LinkDown, 500, "ENABLE cleared");
+  wait_cycles(12);
+  counter_expect(CntTxDiscards, discards_before + 64, "TX_DISCARDS");
+  cause_expect(8'h84, "ENABLE cleared with a full table");
+  read_status(state, cause, unacked, table_count, no_progress);
+  check(state == LinkDown && cause == 1 && unacked == 0 && table_count == 0, $sformatf(
+        "state %0d cause %0d, %0d unacknowledged and %0d in the table after going down",
+        state,
+        cause,
+        unacked,
+        table_count
+        ));
+  check(up_tx_packets_taken == 64 && up_tx_offset == 0, $sformatf(
+        "%0d packets and %0d bytes taken after going down", up_tx_packets_taken, up_tx_offset));
+
+  // The PHY freed, and nothing more taken or discarded
+  phy_tx_hold = 1'b0;
+  wait_cycles(500);
+  check(up_tx_packets_taken == 64 && up_tx_offset == 0, $sformatf(
+        "%0d packets and %0d bytes taken in Down", up_tx_packets_taken, up_tx_offset));
+  counter_expect(CntTxDiscards, discards_before + 64, "TX_DISCARDS with the PHY freed");
+  read_counter(CntFramesSent, value);
+  check(value <= 1, $sformatf("FRAMES_SENT %0d after going down with the PHY stalled", value));
+endtask
+
 // DISPATCH
 // Each test runs in a process of its own. Verilator inlines every task that
 // waits into its caller, and one process calling every test grew too large to
@@ -1532,6 +1693,9 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(replay_progress)
 `TB_LINK_PEER_TEST(symbol_start)
 `TB_LINK_PEER_TEST(reset_values)
+`TB_LINK_PEER_TEST(table_count_after_afc)
+`TB_LINK_PEER_TEST(credit_held_in_down)
+`TB_LINK_PEER_TEST(table_full_ready)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1578,6 +1742,9 @@ function automatic bit test_known(string name);
     "replay_progress": return 1'b1;
     "symbol_start": return 1'b1;
     "reset_values": return 1'b1;
+    "table_count_after_afc": return 1'b1;
+    "credit_held_in_down": return 1'b1;
+    "table_full_ready": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
