@@ -217,8 +217,11 @@ table holds frames not yet sent and frames sent and not yet acknowledged.
 Word choice
 ~~~~~~~~~~~
 
-The sender owns the PHY transmit port. A frame, once its start word is
-offered, is sent to its end word with no other word between. At every frame
+The sender owns the PHY transmit port. A frame, once the sender has taken its
+start word for sending, is sent to its end word with no other word between.
+The sender takes words up to four ahead of the port, so while the PHY holds
+ready low this can be the frame on the port and the one behind it. FRAMES_SENT
+and FRAMES_REPLAYED count a frame when the sender takes its start word. At every frame
 boundary the sender picks, in this order:
 
 1. a pending INIT or NAC (they never wait together, because INIT is sent only
@@ -381,8 +384,8 @@ Bring-up
 
 - Down to Init: when ``CTRL.ENABLE`` is set from clear, when ``CTRL.RESTART``
   is written with ``CTRL.ENABLE`` set, or by itself after going down when
-  ``CTRL.AUTO_RESTART`` is set. Init starts once the frame in progress on the
-  PHY transmit port, if any, has been sent.
+  ``CTRL.AUTO_RESTART`` is set. Init starts once every frame whose start word
+  the sender had taken (see Word choice) has been sent.
 - Every entry to Init steps the block's 8-bit phase number by one (modulo
   256). It is 0 after reset, so the first Init phase after reset is phase 1.
 - In Init the block sends INIT at once, again every ``INIT_TIMER`` cycles, and
@@ -428,7 +431,9 @@ The link goes from Init or Up to Down:
 On going down:
 
 - the frame table and the replay buffer are emptied, and their frames counted
-  as discarded;
+  as discarded (a frame closed and still waiting to enter the table counts
+  as one of them). Frames whose start word the sender had taken are still
+  sent to their end word, and no other frame starts;
 - a packet partly taken from the upper transmit stream is taken to its last
   beat and discarded (counted as one discarded frame), and ready stays low
   for new packets until the link is Up;
@@ -527,7 +532,8 @@ receive port) within 8 cycles, and ``irq_o`` follows ``INT_CAUSE`` and
      - RO
      - 1:0 STATE (0 Down, 1 Init, 2 Up), 6:4 DOWN_CAUSE (0 none, 1 disabled,
        2 peer restart, 3 replay limit, 4 protocol error), 15:8 frames
-       unacknowledged (0 to 64), 23:16 frames in the frame table (0 to 64),
+       unacknowledged (0 to 64), 23:16 frames held for replay, pushed and not
+       acknowledged (0 to 64),
        27:24 replays started since the last AFC that freed a frame
      - 0
    * - 0x034
