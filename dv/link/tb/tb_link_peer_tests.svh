@@ -1630,8 +1630,10 @@ task automatic test_table_full_ready();
   check(up_tx_packets_taken == 64 && up_tx_offset == 0, $sformatf(
         "%0d packets and %0d bytes taken in Down", up_tx_packets_taken, up_tx_offset));
   counter_expect(CntTxDiscards, discards_before + 64, "TX_DISCARDS with the PHY freed");
+  // The sender takes words up to four ahead of the port, so with one-beat
+  // frames the frame on the port and the one behind it may both go out.
   read_counter(CntFramesSent, value);
-  check(value <= 1, $sformatf("FRAMES_SENT %0d after going down with the PHY stalled", value));
+  check(value <= 2, $sformatf("FRAMES_SENT %0d after going down with the PHY stalled", value));
 endtask
 
 // DISPATCH
