@@ -11,7 +11,8 @@ and the test, proof or run that covers it. The tests are described in
 Every test named in the tables passed in one run in the simulator on the
 current RTL, with the seeds of its test list, and every proof named passed in
 one ``make formal`` run. The figures in parentheses come from that run. The
-message model rules are checked by ``make model``, which was not run again.
+message model rules are checked by ``make model``, whose ten runs (five of
+the engine, five of the link) passed on the current RTL.
 
 Ordinary operation
 ------------------
@@ -471,3 +472,167 @@ each fix was checked by the test that found it.
        before they have an ID, so a run of answers no longer holds the
        parser.
      - ``perf_write_latency_busy`` seeds 1 to 6, both memory orders
+
+Link-layer engine
+-----------------
+
+The link-layer plan was reviewed by one reviewer who had only the
+requirements and the plan (L-1 to L-6). The Murphi model of the link protocol
+then found two more cases (M-1, M-2), the link benches found five faults of
+the first RTL (LT-1 to LT-5), and one reviewer with only the requirements and
+the specification read the finished design once (LR-1 to LR-5). The link
+tests are described in ``doc/link_verification.rst``, and they run in
+``make test`` and ``make ci``. The model runs are in
+``doc/protocol_model.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - An AFC corrupted between frames makes the receiver NAC a frame the
+       peer never sent, which the peer takes as a protocol error.
+     - serious
+     - A bad control word between frames is dropped and counted with no
+       NAC. AFC may name the oldest unacknowledged frame less one to the
+       newest sent, NAC the oldest unacknowledged to the next new one, and a
+       NAC of the next new frame asks for nothing.
+     - peer ``corrupt_ctrl`` (idle, busy, with stalls), ``nac_next_new``,
+       ``bringup_basic``; pair ``pair_faults``; model cases
+       ``link_afc_at_session_start``, ``link_nac_names_next_frame``
+   * - L-2
+     - The tail of a packet cut by a link down reaches the upper side as a
+       packet of its own.
+     - serious
+     - Committed frames of an unfinished packet are discarded at the link
+       down, whole packets are still delivered, and delivery drops a frame
+       that would start a packet without the first flag.
+     - peer ``down_rx_stalled``; pair ``pair_restart``; receiver bench
+       ``rx_unit_down``; model cases ``link_down_partial_packet``,
+       ``link_down_tail_after_cut``
+   * - L-3
+     - The advertised limit falls while a frame is written speculatively.
+     - serious
+     - The limit is the charge freed plus the buffer size, less what the
+       buffer held at the start of the session, so it never falls.
+     - peer ``credit_stalled``, ``credit_starvation``; proof ``link_credit``;
+       model case ``link_first_credit_from_init``
+   * - L-4
+     - An end reset during bring-up comes up on the peer's stale INIT.
+     - serious
+     - The first INIT of every Init phase has the heard flag clear, and only
+       a peer INIT arriving after it has left counts.
+     - peer ``bringup_stale_init``, ``reset_dut``, ``reset_peer``
+   * - L-5
+     - Bring-up waits for the refresh, and the replay limit can trip first.
+     - moderate
+     - An AFC on going up and for every flagged INIT in Up, and no data frame
+       before an AFC of the session.
+     - peer ``bringup_staggered``, ``bringup_init_lost``; model case
+       ``link_bringup_lost_init``
+   * - L-6
+     - A resent NAC restarts a replay already under way and trips a replay
+       limit of 2.
+     - moderate
+     - A NAC naming the frame the running replay started from is ignored,
+       and ``NAC_TIMER`` and ``REPLAY_TIMER`` have a lower bound.
+     - peer ``replay_min_timers`` (timers 256, limit 1), ``nac_during_replay``
+   * - M-1
+     - An INIT or AFC that the peer sent in an earlier Init phase is still in
+       the channel after the end's first INIT, counts as the peer's answer,
+       and takes the end up against an old session (model case
+       ``link_restart_stale_pairing``).
+     - serious
+     - INIT carries an 8-bit phase number stepped at every entry to Init and,
+       with the heard flag, the peer phase heard. AFC carries the peer phase.
+       An end comes up only on a word that echoes its own phase.
+     - peer ``bringup_stale_echo``, ``up_new_peer_phase``,
+       ``up_afc_wrong_echo``, ``init_new_phase_replaces``; model run
+       ``link_reset``, ``link_resets``
+   * - M-2
+     - Both ends start again at phase 1 after a reset, so a word from before
+       the reset can still echo the current phase (model case
+       ``link_reset_phase_repeats``).
+     - moderate
+     - None. Control state is reset, so the phase restarts at 0. Listed as a
+       known issue.
+     - none
+   * - LT-1
+     - The first INIT of a phase counted as sent when the sender took it,
+       while the PHY still held it, so a stale peer INIT brought the link up.
+     - serious
+     - The first INIT counts once the PHY has accepted it, past any INIT of
+       an earlier phase still waiting.
+     - peer ``bringup_stale_init``
+   * - LT-2
+     - CREDIT read 512 after reset, where the register map gives 0.
+     - minor
+     - The advertised limit stays 0 until the first session.
+     - pair ``pair_registers``; peer ``reset_values``
+   * - LT-3
+     - A committed first frame of an unfinished packet was delivered after a
+       link down and joined to the next session's first packet, when
+       delivery was still inside an earlier whole packet.
+     - serious
+     - Open frames are dropped at every flush.
+     - pair ``pair_restart``; receiver bench ``rx_unit_down``,
+       ``rx_unit_down_random``
+   * - LT-4
+     - A frame starting in the cycle its rewound copy gave space back was
+       refused for lack of room.
+     - moderate
+     - The free-space check counts space given back in the same cycle.
+     - receiver bench ``rx_unit_no_room``, ``rx_unit_pressure``
+   * - LT-5
+     - An AFC offered under PHY back-pressure carried values about 20 cycles
+       old, against the rule that a word carries the values of its offer
+       cycle.
+     - minor
+     - The specification now gives the values of the cycle the sender takes
+       the word in, at most four words ahead of its offer. The limit is
+       cumulative, so an old value is never wrong, only late.
+     - pair ``pair_random`` seeds 5 and 12 (PHY ready low 20% and 30%)
+   * - LR-1
+     - After one AFC freed 16 frames, STATUS showed the table emptying one
+       frame per cycle, and a link down in those cycles counted acknowledged
+       frames in TX_DISCARDS and set the DISCARD cause.
+     - moderate
+     - STATUS and the discard count take the frames pushed and not
+       acknowledged from one register, set with one 8-bit subtract.
+     - peer ``table_count_after_afc``
+   * - LR-2
+     - CREDIT did not hold its last values in Down: the credit left was
+       cleared by the flush, and the limit rose as whole packets were
+       delivered after it.
+     - moderate
+     - Both fields read copies that load only while the link is not Down.
+     - peer ``credit_held_in_down``
+   * - LR-3
+     - With the PHY stalled, a 65th frame was taken into the descriptor
+       register ahead of the full table, and a link down dropped it
+       uncounted.
+     - moderate
+     - Ready is held low at a frame's first word while the frames in the
+       table and the one waiting fill it, and a waiting frame is counted as
+       discarded.
+     - peer ``table_full_ready``
+   * - LR-4
+     - The receiver's free-space stage has a 16-bit compare and a 16-bit add
+       in series, and the end word's CRC compare feeds the same add, against
+       the rule of one wide operation per stage.
+     - moderate
+     - None yet. Synthesis meets 600 MHz with 142 ps to spare and these paths
+       are not among the worst. Listed as a known issue.
+     - ``make synth-link``
+   * - LR-5
+     - Counters and causes lag the PHY receive port by 5 to 6 cycles, against
+       the 3 cycles that the specification gave.
+     - minor
+     - The specification now gives 8 cycles from the port cycle that causes
+       the event.
+     - none
