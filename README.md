@@ -368,3 +368,20 @@ LINK_RESULTS_PLACEHOLDER
   Every runner in `make ci` reads the exit code.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
+- Link-layer engine: the Init phase number is reset with the rest of the
+  control state, so after a reset of both ends in quick succession a word
+  left in the channel from before the resets can echo the current phase
+  again. The Murphi model's case `link_reset_phase_repeats` shows such a
+  word taking an end up on an AFC of the old session, which ends in a
+  protocol error and a link down. The model keeps the phase through a reset,
+  which the reset rule of the RTL does not allow.
+- Link-layer engine: the receiver's free-space stage holds a 16-bit compare
+  and a 16-bit add in series, and the end word's CRC compare feeds the same
+  add. Synthesis meets the clock with these paths off the worst list, but
+  they break the rule of one wide operation per stage.
+- Link-layer engine: the replay buffer proof is bounded at 20 cycles at the
+  small size, because its induction gave no answer in 20 minutes. The
+  commit order and credit proofs are unbounded.
+- Link-layer engine: no random test mixes restarts with words of an earlier
+  phase left in the channel. The directed tests send such words one at a
+  time.
