@@ -83,6 +83,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--files", help="score only the RTL files that match this pattern")
     parser.add_argument("--known", help="cover points known to be missed, one 'name # reason' a line")
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -98,6 +99,8 @@ def main():
         if kind == "user":
             users[comment] = users.get(comment, 0) + count
         if not file.startswith("rtl/") or file.startswith("rtl/models/"):
+            continue
+        if args.files and not fnmatch.fnmatch(file, args.files):
             continue
         if excluded(file, line, rules, cache):
             continue

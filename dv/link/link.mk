@@ -38,3 +38,4 @@ link-run: link-build-pair
 	@[ -n "$(TEST)" ] || { echo "error: give TEST=name"; exit 1; }
 	$(LINK_BUILD)/pair/tb_link_pair $(subst {seed},$(SEED),$(TB_RUN_FLAGS)) +TEST=$(TEST) +SEED=$(SEED) $(PLUSARGS)
 include dv/link/peer.mk
+include dv/link/coverage.mk
