@@ -1341,6 +1341,10 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(down_tx_partial)
 `TB_LINK_PEER_TEST(replay_progress)
 `TB_LINK_PEER_TEST(symbol_start)
+`TB_LINK_PEER_TEST(rx_missing_first)
+`TB_LINK_PEER_TEST(rx_long_frame)
+`TB_LINK_PEER_TEST(init_phases)
+`TB_LINK_PEER_TEST(nac_meets_timer)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1382,8 +1386,214 @@ function automatic bit test_known(string name);
     "down_tx_partial": return 1'b1;
     "replay_progress": return 1'b1;
     "symbol_start": return 1'b1;
+    "rx_missing_first": return 1'b1;
+    "rx_long_frame": return 1'b1;
+    "init_phases": return 1'b1;
+    "nac_meets_timer": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
 
 `undef TB_LINK_PEER_TEST
+
+// RECEIVE CORNERS AND INIT PHASES
+// The peer is driven by hand in these tests, and its frames carry known bytes.
+task automatic manual_up(int limit);
+  peer_auto = 1'b0;
+  dut_reset();
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT");
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  push_word(make_afc(8'hFF, limit), 1'b1);
+  wait_cycles(link_latency + 20);
+  state_expect(LinkUp, 0, "manual bring-up");
+endtask
+
+function automatic void push_packet_frame(int seq, tb_link_peer_packet packet, int offset,
+                                          int count, bit first, bit last);
+  tb_link_peer_frame frame = new;
+  frame.seq   = seq;
+  frame.count = count;
+  frame.first = first;
+  frame.last  = last;
+  for (int w = 0; w < frame.words(); w++) begin
+    bit [63:0] word = '0;
+    for (int b = 0; b < 8 && 8 * w + b < count; b++) word[8*b+:8] = packet.bytes[offset+8*w+b];
+    frame.payload.push_back(word);
+  end
+  push_frame(frame);
+endfunction
+
+// Frames that would open a packet without the first flag are committed, dropped
+// and counted, and their credit comes back.
+task automatic test_rx_missing_first();
+  tb_link_peer_packet whole;
+  tb_link_peer_packet split;
+  tb_link_peer_packet orphan;
+  int delivered;
+  manual_up(600);
+  reg_write(RegIntCause, 32'hFF);
+  delivered = up_rx_packets;
+
+  orphan = make_packet(40);
+  push_packet_frame(0, orphan, 0, 40, 1'b0, 1'b1);
+  split = make_packet(300);
+  up_rx_expect.push_back(split);
+  push_packet_frame(1, split, 0, 256, 1'b1, 1'b0);
+  push_packet_frame(2, split, 256, 44, 1'b0, 1'b1);
+
+  // Tail of a packet whose head never came
+  orphan = make_packet(300);
+  push_packet_frame(3, orphan, 0, 256, 1'b0, 1'b0);
+  push_packet_frame(4, orphan, 256, 44, 1'b0, 1'b1);
+  whole = make_packet(70);
+  up_rx_expect.push_back(whole);
+  push_packet_frame(5, whole, 0, 70, 1'b1, 1'b1);
+  wait_cycles(link_latency + 400);
+
+  check(up_rx_expect.size() == 0 && up_rx_packets == delivered + 2, $sformatf(
+        "%0d packets delivered, %0d still expected", up_rx_packets - delivered, up_rx_expect.size()
+        ));
+  counter_expect(CntFramesReceived, 6, "FRAMES_RECEIVED");
+  counter_expect(CntRxDiscards, 3, "RX_DISCARDS");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+  counter_expect(CntSeqErrors, 0, "SEQ_ERRORS");
+  reg_expect(RegSeq, 32'h0006_0000, 32'h00FF_0000, "SEQ expected receive number");
+  cause_expect(8'h80, "frames dropped for the first flag");
+
+  // Charges 8, 32, 8, 32, 8 and 9 words
+  reg_expect(RegCredit, (BufWords + 97) << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  check(dut_last_ack == 5 && dut_last_limit == BufWords + 97, $sformatf(
+        "last AFC carries %0d and %0d, expected 5 and %0d",
+        dut_last_ack,
+        dut_last_limit,
+        BufWords + 97
+        ));
+endtask
+
+// A frame with far more payload words than its byte count has the wrong length.
+task automatic test_rx_long_frame();
+  tb_link_peer_packet packet;
+  bit [63:0] start;
+  bit [63:0] payload[$];
+  int delivered;
+  manual_up(600);
+  delivered = up_rx_packets;
+  packet = make_packet(64);
+  start = make_start(0, 64, 1'b1, 1'b1);
+  for (int w = 0; w < 70; w++) begin
+    bit [63:0] word = '0;
+    if (w < 8) for (int b = 0; b < 8; b++) word[8*b+:8] = packet.bytes[8*w+b];
+    payload.push_back(word);
+  end
+  push_word(start, 1'b1);
+  foreach (payload[i]) push_word(payload[i], 1'b0);
+  push_word(make_end(start, payload), 1'b1);
+  wait_for(seen_nacs, 1, link_latency + 200, "NAC for the long frame");
+  check(dut_last_nac == 0, $sformatf("NAC names %0d, expected 0", dut_last_nac));
+  counter_expect(CntFramesReceived, 0, "FRAMES_RECEIVED after the long frame");
+
+  up_rx_expect.push_back(packet);
+  push_packet_frame(0, packet, 0, 64, 1'b1, 1'b1);
+  wait_cycles(link_latency + 200);
+  check(up_rx_expect.size() == 0 && up_rx_packets == delivered + 1, "packet not delivered");
+  counter_expect(CntFrameErrors, 1, "FRAME_ERRORS");
+  counter_expect(CntCrcErrors, 0, "CRC_ERRORS");
+  counter_expect(CntFramesReceived, 1, "FRAMES_RECEIVED");
+  cause_expect(8'h08, "long frame");
+  state_expect(LinkUp, 0, "after the long frame");
+endtask
+
+// INITs of an earlier Init phase still waiting at the PHY do not count as the
+// first INIT of the next one.
+task automatic test_init_phases();
+  peer_auto = 1'b0;
+  check_init_period = 1'b0;
+  dut_reset();
+  reg_write(RegInitTimer, 0);
+  reg_expect(RegInitTimer, 1, '1, "INIT_TIMER after 0");
+  reg_write(RegAfcFrames, 0);
+  reg_expect(RegAfcFrames, 1, '1, "AFC_FRAMES after 0");
+  reg_write(RegAfcFrames, 20);
+  reg_expect(RegAfcFrames, 16, '1, "AFC_FRAMES after 20");
+  reg_write(RegIntEnable, 32'hFF);
+
+  phy_tx_hold = 1'b1;
+  enable();
+  wait_cycles(100);
+  state_expect(LinkInit, 0, "Init with the PHY held");
+  check(seen_inits == 0, "INIT left with ready low");
+  reg_write(RegCtrl, 0);
+  wait_state(LinkDown, 100, "disable in Init");
+  state_expect(LinkDown, 1, "disable in Init");
+  cause_expect(8'h05, "Init and Down");
+
+  // One old INIT leaves, then a peer INIT arrives before this phase's first INIT has left.
+  enable();
+  wait_cycles(20);
+  state_expect(LinkInit, 1, "second Init phase");
+  @(posedge clk);
+  phy_tx_hold = 1'b0;
+  @(posedge clk);
+  phy_tx_hold = 1'b1;
+  wait_for(seen_inits, 1, 10, "one INIT of the first phase");
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_cycles(link_latency + 40);
+  phy_tx_hold = 1'b0;
+  wait_cycles(200);
+  check(seen_inits > 4, $sformatf("%0d INITs with INIT_TIMER 1", seen_inits));
+  check(seen_inits_heard == 0,
+        "an INIT that came before the phase's first INIT left made the peer heard");
+  state_expect(LinkInit, 1, "early peer INIT");
+
+  push_word(make_init(BufWords, 1'b0), 1'b1);
+  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  push_word(make_init(BufWords, 1'b1), 1'b1);
+  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  state_expect(LinkUp, 1, "up after the second Init phase");
+endtask
+
+// A NAC naming the oldest frame, swept across the cycle in which the replay
+// timer runs out, gives exactly one replay from that frame each time.
+task automatic test_nac_meets_timer();
+  int replay_timer = 300;
+  int rounds = 0;
+  start_link(.replay_timer(replay_timer));
+  peer_afc_enable  = 1'b0;
+  peer_nac_enable  = 1'b0;
+  peer_limit_hold  = 1'b1;
+  peer_limit_value = 4000;
+  peer_send_afc();
+  wait_cycles(100);
+  for (int offset = -12; offset <= 12; offset++) begin
+    int oldest = dut_next_new;
+    int frames = seen_new_frames;
+    int replays = seen_replays;
+    longint unsigned first_seen;
+    longint push_at;
+    wait_cycles(20);
+    for (int i = 0; i < 3; i++) dut_send(256);
+    wait_for(seen_new_frames, frames + 3, 400, "frames of the round");
+    foreach (start_log_seq[i]) if (start_log_seq[i] == oldest) first_seen = start_log_cycle[i];
+    push_at = longint'(first_seen) + replay_timer - longint'(link_latency) - 10 + offset;
+    while (longint'(cycle) < push_at) @(posedge clk);
+    seq_log.delete();
+    push_word(make_nac(oldest), 1'b1);
+    wait_cycles(200);
+    check(seen_replays == replays + 1 && seq_log.size() == 3 && seq_log[0] == oldest, $sformatf(
+          "offset %0d: %0d replays, frames %s", offset, seen_replays - replays, seq_text()));
+    push_word(make_afc((oldest + 2) & 8'hFF, 4000), 1'b1);
+    wait_cycles(link_latency + 40);
+    rounds++;
+  end
+  wait_cycles(2 * replay_timer);
+  counter_expect(CntReplays, rounds, "REPLAYS");
+  state_expect(LinkUp, 0, "after the NAC rounds");
+  peer_afc_enable = 1'b1;
+  peer_nac_enable = 1'b1;
+  peer_send_afc();
+  finish_checks();
+endtask
