@@ -23,6 +23,10 @@ module mo_link_cov_points
     input logic        nac_pending_i,
     input logic        init_heard_i,
 
+    // Register file
+    input logic cause_set_and_clear_i,
+    input logic restart_disabled_i,
+
     // Sender
     input logic tx_busy_i,
     input logic table_held_i,
@@ -40,6 +44,7 @@ module mo_link_cov_points
     input logic credit_blocked_i,
     input logic table_full_i,
     input logic seq_wrap_i,
+    input logic limit_wrap_i,
 
     // Framer
     input logic replay_buf_full_i,
@@ -57,6 +62,8 @@ module mo_link_cov_points
     input logic rx_live_i,
     input logic rx_stray_i,
     input logic rx_outside_up_i,
+    input logic rx_seq_wrap_i,
+    input logic commit_at_flush_i,
 
     // Delivery
     input logic drop_open_i,
@@ -122,6 +129,9 @@ module mo_link_cov_points
   rx_skip_no_first_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) skip_no_first_i);
 
+  rx_seq_wrap_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rx_seq_wrap_i);
+
   // PROTOCOL ERRORS
   afc_outside_window_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) afc_outside_i);
@@ -157,6 +167,11 @@ module mo_link_cov_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) restart_i && (in_init_i || in_up_i));
   init_heard_in_up_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) init_heard_i && in_up_i);
+
+  restart_disabled_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) restart_disabled_i);
+  cause_set_and_clear_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) cause_set_and_clear_i);
 
   // TIMERS
   afc_timer_c :
@@ -199,6 +214,9 @@ module mo_link_cov_points
   seq_wrap_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) seq_wrap_i);
 
+  limit_wrap_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) limit_wrap_i);
+
   // FLUSH
   flush_frame_table_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) link_down_i && table_held_i);
@@ -215,6 +233,8 @@ module mo_link_cov_points
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_open_i);
   flush_rx_cut_upper_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cut_packet_i);
+  commit_at_flush_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) commit_at_flush_i);
 endmodule
 
 bind mo_link mo_link_cov_points u_cov_points (
@@ -237,6 +257,9 @@ bind mo_link mo_link_cov_points u_cov_points (
     .afc_pending_i(u_ctl.afc_pending_q),
     .nac_pending_i(u_ctl.nac_pending_q),
     .init_heard_i(rx_ctrl.init && rx_ctrl.heard),
+    .cause_set_and_clear_i(|(u_regs.cause_set & u_regs.cause_clear)),
+    .restart_disabled_i(u_regs.wr_go && u_regs.wr_addr_q == RegCtrl && u_regs.ctrl_value[2]
+                        && !u_regs.ctrl_value[0]),
     .tx_busy_i(tx_busy),
     .table_held_i(u_sender.count_q != '0),
     .afc_outside_i(u_sender.link_up && u_sender.rx_afc_q && !u_sender.afc_window_ok),
@@ -258,6 +281,7 @@ bind mo_link mo_link_cov_points u_cov_points (
                        && u_sender.afc_seen_q && u_sender.look_fresh && !u_sender.take_new),
     .table_full_i(push_valid && !push_ready),
     .seq_wrap_i(u_sender.take_new && u_sender.next_new_q == '1),
+    .limit_wrap_i(u_sender.afc_ok && u_sender.afc_seen_q && u_sender.rx_limit_q < u_sender.limit_q),
     .replay_buf_full_i(u_framer.full && up_tx_valid_i),
     .close_broken_i(u_receiver.close_broken),
     .close_start_i(u_receiver.dec_start_q),
@@ -271,6 +295,8 @@ bind mo_link mo_link_cov_points u_cov_points (
     .rx_live_i(u_receiver.live),
     .rx_stray_i(u_receiver.res_stray_q),
     .rx_outside_up_i(u_receiver.to_discard && !u_receiver.chk_cut_q),
+    .rx_seq_wrap_i(u_receiver.commit_fire && u_receiver.expected_q == '1),
+    .commit_at_flush_i(u_receiver.res_commit_q && u_receiver.flush_i),
     .drop_open_i(u_deliver.drop_open),
     .cut_packet_i(u_deliver.zero_needed),
     .skip_no_first_i(u_deliver.skip_mark)

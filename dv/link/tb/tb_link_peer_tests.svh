@@ -1345,6 +1345,9 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(rx_long_frame)
 `TB_LINK_PEER_TEST(init_phases)
 `TB_LINK_PEER_TEST(nac_meets_timer)
+`TB_LINK_PEER_TEST(credit_wrap)
+`TB_LINK_PEER_TEST(cause_write_meets_event)
+`TB_LINK_PEER_TEST(disable_meets_commit)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1390,6 +1393,9 @@ function automatic bit test_known(string name);
     "rx_long_frame": return 1'b1;
     "init_phases": return 1'b1;
     "nac_meets_timer": return 1'b1;
+    "credit_wrap": return 1'b1;
+    "cause_write_meets_event": return 1'b1;
+    "disable_meets_commit": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -1401,15 +1407,22 @@ endfunction
 task automatic manual_up(int limit);
   peer_auto = 1'b0;
   dut_reset();
+  manual_handshake(limit);
+  state_expect(LinkUp, 0, "manual bring-up");
+endtask
+
+task automatic manual_handshake(int limit);
+  int inits = seen_inits;
+  int inits_heard = seen_inits_heard;
+  int afcs = seen_afcs;
   enable();
-  wait_for(seen_inits, 1, 40, "first INIT");
+  wait_for(seen_inits, inits + 1, 40, "first INIT");
   push_word(make_init(BufWords, 1'b0), 1'b1);
-  wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
+  wait_for(seen_inits_heard, inits_heard + 1, link_latency + 40, "INIT with the heard flag");
   push_word(make_init(BufWords, 1'b1), 1'b1);
-  wait_for(seen_afcs, 1, link_latency + 40, "AFC on going up");
+  wait_for(seen_afcs, afcs + 1, link_latency + 40, "AFC on going up");
   push_word(make_afc(8'hFF, limit), 1'b1);
   wait_cycles(link_latency + 20);
-  state_expect(LinkUp, 0, "manual bring-up");
 endtask
 
 function automatic void push_packet_frame(int seq, tb_link_peer_packet packet, int offset,
@@ -1596,4 +1609,136 @@ task automatic test_nac_meets_timer();
   peer_nac_enable = 1'b1;
   peer_send_afc();
   finish_checks();
+endtask
+
+// Both credit limits pass 2^16 within one session.
+task automatic test_credit_wrap();
+  tb_link_peer_packet packet;
+  int frames = 2100;
+  int limit;
+  manual_up(16'hFFF8);
+
+  // The peer's limit moves forward across zero.
+  for (int i = 0; i < 3; i++) dut_send(256);
+  wait_for(seen_new_frames, 3, 400, "frames on the first limit");
+  push_word(make_afc(2, 16'h0058), 1'b1);
+  for (int i = 0; i < 3; i++) dut_send(256);
+  wait_for(seen_new_frames, 6, 400, "frames after the limit wrapped");
+  push_word(make_afc(5, 16'h0058), 1'b1);
+  wait_cycles(link_latency + 40);
+  reg_expect(RegCredit, (16'h0058 - 6 * 32) & 16'hFFFF, 32'h0000_FFFF, "CREDIT peer credit left");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  state_expect(LinkUp, 0, "after the peer's limit wrapped");
+
+  // The block's own limit, paced by delivery
+  for (int i = 0; i < frames; i += 8) begin
+    for (int j = i; j < i + 8 && j < frames; j++) begin
+      packet = make_packet(256);
+      up_rx_expect.push_back(packet);
+      push_packet_frame(j & 8'hFF, packet, 0, 256, 1'b1, 1'b1);
+    end
+    for (int waited = 0; waited < 2000 && up_rx_expect.size() > 0; waited++) @(posedge clk);
+    check(up_rx_expect.size() == 0, $sformatf("frames %0d to %0d not delivered", i, i + 7));
+  end
+  wait_cycles(200);
+  limit = (BufWords + 32 * frames) & 16'hFFFF;
+  reg_expect(RegCredit, limit << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  check(dut_last_limit == limit, $sformatf("last AFC limit %0d, expected %0d", dut_last_limit, limit
+        ));
+  counter_expect(CntFramesReceived, frames, "FRAMES_RECEIVED");
+  counter_expect(CntFrameErrors, 0, "FRAME_ERRORS");
+endtask
+
+// A bad control word swept across a write of 1 to CTRL_ERROR in INT_CAUSE. The
+// cause ends clear while the event comes before the write, and set from the
+// cycle of the write on.
+task automatic test_cause_write_meets_event();
+  bit [63:0] bad = make_afc(8'hFF, 600) ^ 64'h0010_0000;
+  bit set[$];
+  int first_set = -1;
+  int rounds = 46;
+  manual_up(600);
+  reg_write(RegIntCause, 32'hFF);
+  for (int k = 0; k < rounds; k++) begin
+    bit [31:0] value;
+    int ticket;
+    @(posedge clk);
+    for (int c = 0; c <= rounds; c++) begin
+      if (c == k) push_word(bad, 1'b1);
+      if (c == 30) begin
+        ticket = reg_issued++;
+        reg_requests.push_back('{1'b1, RegIntCause, 32'h10, 4'hF, ticket});
+      end
+      @(posedge clk);
+    end
+    while (reg_done <= ticket) @(posedge clk);
+    reg_results.delete(ticket);
+    wait_cycles(link_latency + 30);
+    reg_read(RegIntCause, value);
+    set.push_back(value[4]);
+    reg_write(RegIntCause, 32'h10);
+  end
+  foreach (set[i]) begin
+    if (set[i] && first_set < 0) first_set = i;
+    if (first_set >= 0)
+      check(set[i], $sformatf("CTRL_ERROR clear with the event %0d cycles later", i - first_set));
+  end
+  check(first_set > 0, $sformatf("CTRL_ERROR first set in round %0d", first_set));
+  counter_expect(CntCtrlErrors, rounds, "CTRL_ERRORS");
+  state_expect(LinkUp, 0, "after the bad control words");
+endtask
+
+// ENABLE cleared across the commit of a one-frame packet. Each time the frame is
+// either committed and delivered, or dropped and counted, and both happen.
+task automatic test_disable_meets_commit();
+  tb_link_peer_packet packet;
+  int delivered_rounds = 0;
+  int rounds = 32;
+  manual_up(600);
+  allow_loss = 1'b1;
+  for (int k = 0; k < rounds; k++) begin
+    bit [31:0] received;
+    bit [31:0] discards;
+    bit [31:0] received_after;
+    bit [31:0] discards_after;
+    int delivered = up_rx_packets;
+    bit got;
+    int ticket;
+    read_counter(CntFramesReceived, received);
+    read_counter(CntRxDiscards, discards);
+    packet = make_packet(32);
+    up_rx_expect.push_back(packet);
+    @(posedge clk);
+    for (int c = 0; c <= rounds; c++) begin
+      if (c == 0) push_packet_frame(0, packet, 0, 32, 1'b1, 1'b1);
+      if (c == k) begin
+        ticket = reg_issued++;
+        reg_requests.push_back('{1'b1, RegCtrl, 32'h0, 4'hF, ticket});
+      end
+      @(posedge clk);
+    end
+    while (reg_done <= ticket) @(posedge clk);
+    reg_results.delete(ticket);
+    wait_state(LinkDown, 100, "disable");
+    wait_cycles(link_latency + 60);
+    read_counter(CntFramesReceived, received_after);
+    read_counter(CntRxDiscards, discards_after);
+    got = (up_rx_packets == delivered + 1);
+    if (!got && up_rx_expect.size() > 0) void'(up_rx_expect.pop_back());
+    check(
+        got ? (received_after == received + 1 && discards_after == discards)
+              : (received_after == received && discards_after == discards + 1),
+        $sformatf(
+        "round %0d: delivered %0d, FRAMES_RECEIVED up %0d, RX_DISCARDS up %0d",
+        k,
+        got,
+        received_after - received,
+        discards_after - discards
+        ));
+    if (got) delivered_rounds++;
+    manual_handshake(600);
+    state_expect(LinkUp, 1, "up again");
+  end
+  check(delivered_rounds > 0 && delivered_rounds < rounds, $sformatf(
+        "%0d of %0d rounds delivered the frame", delivered_rounds, rounds));
 endtask
