@@ -201,3 +201,84 @@ Not proved
 - Delivery, the link control and the register file.
 - Progress, such as the replay of a lost frame or the return of credit.
 - The default configuration, which is checked in simulation only.
+
+Coverage
+--------
+
+``make coverage`` scores the link block beside the engine, through its own
+target ``coverage-link``. The pair, scripted-peer, sender and receiver benches
+are built again with Verilator's line coverage and user cover points, every
+line of their test lists runs, and the merged data of ``rtl/link`` alone is
+scored against 90% of lines and of branches. The common parts are scored with
+the engine. The engine-over-link bench is left out to keep the run short,
+because it builds the whole engine testbench. Data files are named by test,
+seed and plusargs, because the peer list runs one test and seed with several
+settings.
+
+The exclusions in ``dv/coverage/link_exclusions.tsv`` each carry a reason.
+Besides the assertion blocks, they are:
+
+- the range clamps of ``MAX_PAYLOAD`` and ``AFC_FRAMES`` in the register
+  file. Each branch ends in a return inside a function, which Verilator's line
+  coverage never counts as hit. The ``registers`` and ``init_phases`` tests
+  write values on both sides of each range and check what reads back;
+- the sender's guards against a ``REPLAY_TIMER`` or ``REPLAY_LIMIT`` of 0,
+  which the register file never passes on.
+
+``dv/coverage/mo_link_cov_points.sv`` is bound into every ``mo_link`` and
+reads the units' signals by hierarchical reference, so a renamed signal
+breaks the coverage build instead of silently ending a count. Its cover
+points take in every frame error kind, every protocol error, every change of
+link state (Up to Down once per cause), every timer, the replay cases, the
+flush cases and the meeting points listed under "Where requests meet" in the
+interface specification. ``dv/coverage/link_points.tsv`` names the tests that
+hit each one.
+
+Tests added for coverage
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These run in the scripted-peer bench, with the peer's words written by the
+test. Three of them sweep one event across another a cycle at a time, because
+the bench cannot know the cycle in which the block sees either. Their checks
+hold at every offset, and the cover points show that the sweep includes the
+cycle in which the two meet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``rx_missing_first``
+     - frames that would open a packet without the first flag, between whole
+       packets
+     - each is committed, dropped and counted in ``RX_DISCARDS``, its credit
+       returns, and only the whole packets are delivered
+   * - ``rx_long_frame``
+     - a frame of 70 payload words whose byte count needs 8, with a good CRC
+     - one frame error and a NAC, then the frame is taken when resent
+   * - ``init_phases``
+     - INITs queued behind a PHY that takes nothing, Init left by clearing
+       ``ENABLE``, and a peer INIT that arrives after an INIT of the first
+       phase has left but before one of the second phase has
+     - the early peer INIT does not count as hearing the peer, and the
+       handshake completes on the next ones
+   * - ``nac_meets_timer``
+     - a NAC naming the oldest frame, swept across the cycle in which the
+       replay timer runs out
+     - exactly one replay from that frame at every offset
+   * - ``credit_wrap``
+     - 2,100 frames of 256 bytes, which take the advertised limit past 2^16
+     - ``CREDIT`` and the AFC limit follow modulo 2^16, and every frame is
+       delivered
+   * - ``cause_write_meets_event``
+     - a bad control word swept across a write of 1 to ``CTRL_ERROR``
+     - the cause ends clear while the event precedes the write and set from
+       then on, with one change over the sweep
+   * - ``disable_meets_commit``
+     - ``ENABLE`` cleared across the commit of a one-frame packet
+     - each round either commits and delivers the frame or drops and counts
+       it, and both outcomes occur
+
+Coverage results
+~~~~~~~~~~~~~~~~

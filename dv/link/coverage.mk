@@ -2,19 +2,19 @@
 # The pair, scripted-peer, sender and receiver benches are built again with line
 # and user coverage, their test lists run, and the points of rtl/link are scored
 # on their own against dv/coverage/link_exclusions.tsv and link_points.tsv. The
-# engine-over-link bench is left out, because its build and tests would take
-# longer than the rest together and its traffic adds nothing the pair bench lacks.
+# engine-over-link bench is left out to keep the run short, because it builds
+# the whole engine testbench.
 LINK_COV_DIR = $(COV_DIR)/link
 LINK_COV_VFLAGS = $(COV_VFLAGS) dv/coverage/link_coverage.vlt
 LINK_COV_POINTS := dv/coverage/mo_link_cov_points.sv
 LINK_COV_FIRST = $(subst link-pair/,cov-link-pair/,$(LINK_FIRST))
 LINK_COV_RUN = dv/coverage/run_one.sh --variant $(abspath $(LINK_COV_DIR))/data
-LINK_UNIT_BENCHES := sender receiver
+LINK_COV_UNITS := sender receiver
 LINK_UNIT_TOP_sender := tb_link_sender
 LINK_UNIT_TOP_receiver := tb_receiver
 
-LINK_COV_BUILDS := $(addprefix coverage-link-build-,pair peer $(LINK_UNIT_BENCHES))
-link_cov_unit_suites = $(foreach b,$(LINK_UNIT_BENCHES),--suite cov-link-$(b) dv/link/unit/$(b)/testlist 0 \
+LINK_COV_BUILDS := $(addprefix coverage-link-build-,pair peer $(LINK_COV_UNITS))
+link_cov_unit_suites = $(foreach b,$(LINK_COV_UNITS),--suite cov-link-$(b) dv/link/unit/$(b)/testlist 0 \
   '$(LINK_COV_RUN) $(LINK_COV_DIR)/$(b)/$(LINK_UNIT_TOP_$(b)) $(TB_RUN_FLAGS) {plusargs}')
 LINK_COV_SUITES = --suite cov-link-pair $(LINK_PAIR_LIST) 0 \
     '$(LINK_COV_RUN) $(LINK_COV_DIR)/pair/tb_link_pair $(TB_RUN_FLAGS) {plusargs}' \
@@ -35,7 +35,7 @@ coverage-link-build-pair: $(BUILD)/.dir
 coverage-link-build-peer: $(BUILD)/.dir
 	$(call tb_build,tb_link_peer,$(LINK_PEER_SOURCES) $(LINK_COV_POINTS),$(LINK_COV_DIR)/peer,$(LINK_COV_DIR)/peer.build.log,the link peer bench with coverage,$(LINK_COV_VFLAGS))
 
-$(addprefix coverage-link-build-,$(LINK_UNIT_BENCHES)): coverage-link-build-%: $(BUILD)/.dir
+$(addprefix coverage-link-build-,$(LINK_COV_UNITS)): coverage-link-build-%: $(BUILD)/.dir
 	$(call tb_build,$(LINK_UNIT_TOP_$*),-f dv/link/unit/$*/$(LINK_UNIT_TOP_$*).f $(LINK_COV_POINTS),$(LINK_COV_DIR)/$*,$(LINK_COV_DIR)/$*.build.log,the link $* bench with coverage,$(LINK_COV_VFLAGS))
 
 # As for the engine, the report runs whatever the test result.
