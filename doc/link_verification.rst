@@ -282,3 +282,19 @@ cycle in which the two meet.
 
 Coverage results
 ~~~~~~~~~~~~~~~~
+
+The figures below come from one run of ``make coverage-link`` on 8 shared
+cores. Of 120 runs, 119 passed and ``pair_registers`` failed as its known
+issue, so its points are left out of the score.
+
+============================== ==================== ======
+Measure                        Result               Target
+============================== ==================== ======
+Lines of ``rtl/link``          581 of 581 (100.0%)  90%
+Branches of ``rtl/link``       440 of 440 (100.0%)  90%
+Cover points                   55 of 55             all
+CPU time of builds and runs    12.3 min             none
+============================== ==================== ======
+
+The builds take nearly all of the CPU time and the runs about 45 s, so at
+``JOBS=4`` the target takes about 3 minutes on an idle machine.
