@@ -296,5 +296,6 @@ Cover points                   55 of 55             all
 CPU time of builds and runs    12.3 min             none
 ============================== ==================== ======
 
-The builds take nearly all of the CPU time and the runs about 45 s, so at
-``JOBS=4`` the target takes about 3 minutes on an idle machine.
+The builds take nearly all of the CPU time and the runs about 45 s. That
+puts the target near 3 minutes at ``JOBS=4`` on an idle machine, an estimate
+from the CPU time that was not measured on its own.
