@@ -225,6 +225,9 @@ Besides the assertion blocks, they are:
 - the sender's guards against a ``REPLAY_TIMER`` or ``REPLAY_LIMIT`` of 0,
   which the register file never passes on.
 
+Both pick their lines by a pattern of the source text (``re:`` in the lines
+column), so they follow the code when lines move.
+
 ``dv/coverage/mo_link_cov_points.sv`` is bound into every ``mo_link`` and
 reads the units' signals by hierarchical reference, so a renamed signal
 breaks the coverage build instead of silently ending a count. Its cover

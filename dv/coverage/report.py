@@ -55,6 +55,16 @@ def excluded(file, line, rules, cache):
             continue
         if spec == "all":
             return True
+        if spec.startswith("re:"):
+            # Lines picked by their text keep their exclusion when the file moves.
+            key = (file, spec)
+            if key not in cache:
+                pattern = re.compile(spec[3:])
+                text = Path(file).read_text().splitlines() if Path(file).exists() else []
+                cache[key] = {n for n, t in enumerate(text, 1) if pattern.search(t)}
+            if line in cache[key]:
+                return True
+            continue
         if spec == "synthesis-off":
             if file not in cache:
                 cache[file] = assertion_lines(file) if Path(file).exists() else set()
