@@ -55,6 +55,16 @@ def excluded(file, line, rules, cache):
             continue
         if spec == "all":
             return True
+        if spec.startswith("re:"):
+            # Lines picked by their text keep their exclusion when the file moves.
+            key = (file, spec)
+            if key not in cache:
+                pattern = re.compile(spec[3:])
+                text = Path(file).read_text().splitlines() if Path(file).exists() else []
+                cache[key] = {n for n, t in enumerate(text, 1) if pattern.search(t)}
+            if line in cache[key]:
+                return True
+            continue
         if spec == "synthesis-off":
             if file not in cache:
                 cache[file] = assertion_lines(file) if Path(file).exists() else set()
@@ -83,6 +93,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--files", help="score only the RTL files that match this pattern")
     parser.add_argument("--known", help="cover points known to be missed, one 'name # reason' a line")
     parser.add_argument("--out")
     args = parser.parse_args()
@@ -98,6 +109,8 @@ def main():
         if kind == "user":
             users[comment] = users.get(comment, 0) + count
         if not file.startswith("rtl/") or file.startswith("rtl/models/"):
+            continue
+        if args.files and not fnmatch.fnmatch(file, args.files):
             continue
         if excluded(file, line, rules, cache):
             continue

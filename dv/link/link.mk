@@ -59,3 +59,4 @@ $(LINK_UNIT_BUILDS): link-build-unit-%: $(BUILD)/.dir
 LINK_BUILDS += $(LINK_UNIT_BUILDS)
 LINK_SUITES += $(foreach b,$(LINK_UNIT_BENCHES),--suite link-unit-$(b) dv/link/unit/$(b)/testlist 0 \
   '$(LINK_BUILD)/unit/$(b)/$(call link_unit_top,$(b)) $(TB_RUN_FLAGS) {plusargs}')
+include dv/link/coverage.mk
