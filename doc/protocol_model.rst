@@ -616,8 +616,9 @@ Link rules
 Link counterexamples
 ~~~~~~~~~~~~~~~~~~~~
 
-Each case below is reproduced by ``make counterexamples``. The directed tests
-are meant for the scripted-peer environment.
+Each case below is reproduced by ``make counterexamples``. The last column
+names the counterexample run, and the directed tests of the scripted-peer
+bench that replay each case against the RTL are listed after the table.
 
 .. list-table::
    :header-rows: 1
@@ -625,7 +626,7 @@ are meant for the scripted-peer environment.
    * - Case
      - Trace
      - Rule
-     - Directed test
+     - Run
    * - Stale pairing after a restart (the specification as written)
      - End 0 is reset during bring-up. Each end then goes up on a word that
        the other sent before it saw the other's latest INIT. End 1 sees end
@@ -696,3 +697,31 @@ are meant for the scripted-peer environment.
        exceeds the receive buffer.
      - new frames only within the credit left
      - ``link_credit_overrun``
+
+.. list-table:: Directed tests of the link counterexamples
+   :header-rows: 1
+
+   * - Run
+     - Directed tests (``dv/link/tests/testlist_peer``)
+   * - ``link_restart_stale_pairing``
+     - ``bringup_stale_echo``, ``init_new_phase_replaces``, ``up_new_peer_phase``,
+       ``up_afc_wrong_echo``, ``init_phases``
+   * - ``link_reset_phase_repeats``
+     - none, a known issue: the RTL resets the phase (README, Known issues)
+   * - ``link_peer_restart_unseen``
+     - ``init_while_up``, ``reset_peer``
+   * - ``link_bringup_lost_init``
+     - ``bringup_init_lost``, ``bringup_staggered``
+   * - ``link_first_credit_from_init``
+     - ``credit_held_in_down``, ``down_rx_stalled`` (credit of the next
+       session with a packet still held)
+   * - ``link_down_partial_packet``
+     - ``down_rx_stalled``, ``disable_meets_commit``
+   * - ``link_down_tail_after_cut``
+     - ``down_rx_stalled``, ``rx_missing_first``
+   * - ``link_afc_at_session_start``
+     - ``bringup_basic``
+   * - ``link_nac_names_next_frame``
+     - ``nac_next_new``
+   * - ``link_credit_overrun``
+     - ``credit_starvation``, ``credit_wrap``
