@@ -1,6 +1,52 @@
 Link verification
 =================
 
+The link block is checked in three environments, each written from the
+interface specification by engineers who did not read the RTL, with one
+reference model of a link end (``dv/link/tb/tb_link_model_pkg.sv``) and one
+channel model (``dv/link/tb/tb_link_channel.sv``, 64 cycles each way, keeping
+word order, with random and one-shot drops, bit errors, control flag flips and
+symbol error flags).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Environment
+     - Bench and test list
+     - Contents
+   * - Two ends through the channel
+     - ``tb_link_pair``, ``dv/link/tests/testlist_pair``
+     - random packets of 1 byte to 32 KiB both ways with random stalls and
+       faults, restarts, a reset of one end, and the four targets
+   * - One end against a scripted peer
+     - ``tb_link_peer``, ``dv/link/tests/testlist_peer``
+     - the directed cases: lost and corrupted words of every kind, credit
+       starvation, duplicates, sequence wrap, the full window, every protocol
+       and frame error, the replay limit, INIT while up, the Init phases,
+       resets of either end and link down with the upper side stalled
+   * - The engine through two ends
+     - ``tb_top`` built with ``TB_OVER_LINK``, ``dv/link/tests/testlist_ufshc``
+     - ``read_96k``, ``write_64k`` and ``rw_random`` with channel faults, with
+       the engine's own checks and a scoreboard of every packet
+   * - Sender and receiver units
+     - ``dv/link/unit/sender``, ``dv/link/unit/receiver``
+     - each path against its own scripted neighbours, including the timing
+       targets of each side
+
+``make link-test`` runs the first two environments and the unit benches in
+Verilator and in the second simulator, and ``make link-ufshc-sim`` the third.
+Both run in ``make ci``, where the Verilator runs of the link lists are those
+of ``make coverage``.
+
+The targets are measured by the pair bench. The throughput test counts new
+frames' payload words on each end's PHY transmit port over the middle half of
+the phase's payload, with the PHY always ready. The error test corrupts one
+data frame in 1,000 at random bits and compares its throughput with an
+error-free phase of the same run, over the middle 90%. The replay test
+measures from the NAC's last cycle on the PHY receive port to the first replay
+word offered, with each NAC arriving during a 256-byte frame.
+
+
 Formal proofs
 -------------
 
@@ -312,3 +358,16 @@ CPU time of builds and runs    12.3 min             none
 The builds take nearly all of the CPU time and the runs about 45 s. That
 puts the target near 3 minutes at ``JOBS=4`` on an idle machine, an estimate
 from the CPU time that was not measured on its own.
+
+Mutants
+-------
+
+Thirty rows of ``dv/mutants/mutants.tsv`` (m037 to m066) were drawn over the
+six link units by ``dv/mutants/draw.py --units link``, 15 in control and 15 in
+data, and committed before any run. ``make mutants-link`` applies each to a
+copy of the tree and runs its test in the second simulator. All 30 are killed
+except m041, which eqy proves equal to the design (``make mutant-equiv``) and
+which is waived in ``dv/mutants/waivers.tsv``. Ten of the kills come from the
+design's own assertions or the RAM wrapper's, not from bench checks. The
+Init phase change and the review fixes moved the lines of 18 rows without
+changing their text, and their line numbers were updated.
