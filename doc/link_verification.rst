@@ -369,5 +369,5 @@ copy of the tree and runs its test in the second simulator. All 30 are killed
 except m041, which eqy proves equal to the design (``make mutant-equiv``) and
 which is waived in ``dv/mutants/waivers.tsv``. Ten of the kills come from the
 design's own assertions or the RAM wrapper's, not from bench checks. The
-Init phase change and the review fixes moved the lines of 18 rows without
+Init phase change and the review fixes moved the lines of 16 rows without
 changing their text, and their line numbers were updated.
