@@ -279,7 +279,7 @@ bind mo_link mo_link_cov_points u_cov_points (
     .credit_blocked_i (u_sender.boundary && !u_sender.init_wanted && !u_sender.nac_wanted
                        && !u_sender.afc_wanted && !u_sender.replay_active_q && u_sender.link_up
                        && u_sender.afc_seen_q && u_sender.look_fresh && !u_sender.take_new),
-    .table_full_i(push_valid && !push_ready),
+    .table_full_i(table_count == 8'(Cfg.TableDepth)),
     .seq_wrap_i(u_sender.take_new && u_sender.next_new_q == '1),
     .limit_wrap_i(u_sender.afc_ok && u_sender.afc_seen_q && u_sender.rx_limit_q < u_sender.limit_q),
     .replay_buf_full_i(u_framer.full && up_tx_valid_i),
