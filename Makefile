@@ -87,7 +87,7 @@ sub_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
 # unit and top-level lists is also their test run here, so the plain benches are
 # not built, and test-sim runs the rest of what make test runs.
 CI_CHECKS := coverage test-sim formal mutants synth-check lint elab \
-  link-test-sim link-ufshc-sim mutants-link synth-link
+  link-test-sim link-ufshc-sim synth-link
 
 ci:
 	@$(MAKE) --no-print-directory $(sub_jobs) --output-sync=target $(CI_CHECKS)

@@ -39,12 +39,15 @@ export PLACE_DENSITY ?= 0.60
 # The reset port gets its delays once placement has buffered the reset net.
 export PRE_CTS_TCL = $(SYN_DIR)/reset_delays.tcl
 
-# UNIT SETTINGS: MO_DMA AND MO_TM
+# UNIT SETTINGS: MO_DMA, MO_LINK AND MO_TM
 # mo_tm lays out with the common settings above. mo_dma has 59 register file
 # macros, and two of them were left with vias on the first M5 track inside
-# their pin column, so routing keeps V4 off that track.
-ifeq ($(DESIGN_NAME),mo_dma)
+# their pin column, so routing keeps V4 off that track. The link top's first
+# layout left the same fault at one of its eight macros.
+ifneq ($(filter mo_dma mo_link,$(DESIGN_NAME)),)
 export PRE_DETAIL_ROUTE_TCL = $(SYN_DIR)/macro_pin_keepout.tcl
+endif
+ifeq ($(DESIGN_NAME),mo_dma)
 # Hold repair ends 10 ps above zero, because routed wires to the macro data
 # pins took up to 3.4 ps of the hold slack that repair had left.
 export HOLD_SLACK_MARGIN = 10
