@@ -44,10 +44,10 @@ link-run: link-build-pair
 include dv/link/peer.mk
 
 # UNIT BENCHES
-# The sender and receiver paths have benches of their own, each with its file
-# list and test list in dv/link/unit.
-LINK_UNIT_BENCHES := sender receiver
-link_unit_top = $(if $(filter sender,$(1)),tb_link_sender,tb_receiver)
+# The framer, the sender and the receiver path have benches of their own, each
+# with its file list and test list in dv/link/unit.
+LINK_UNIT_BENCHES := framer sender receiver
+link_unit_top = $(if $(filter framer,$(1)),tb_link_framer,$(if $(filter sender,$(1)),tb_link_sender,tb_receiver))
 link_unit_filelist = dv/link/unit/$(1)/$(call link_unit_top,$(1)).f
 LINK_UNIT_BUILDS := $(addprefix link-build-unit-,$(LINK_UNIT_BENCHES))
 
