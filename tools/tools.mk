@@ -277,6 +277,8 @@ MUTANT_LINK_SIM_peer = poppy sim -I$(LINK_TB_DIR) $(MODEL_FILES) $(link_rtl_sour
   $(LINK_TB_DIR)/tb_link_peer.sv --top tb_link_peer $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_LINK_SIM_sender = poppy sim -f dv/link/unit/sender/tb_link_sender.f --top tb_link_sender \
   $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
+MUTANT_LINK_SIM_framer = poppy sim -f dv/link/unit/framer/tb_link_framer.f --top tb_link_framer \
+  $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_LINK_SIM_receiver = poppy sim -f dv/link/unit/receiver/tb_receiver.f --top tb_receiver \
   $(MUTANT_SIM_FLAGS) --seed {seed} {plusargs}
 MUTANT_LINK_SIM_receiver-odd = poppy sim -f dv/link/unit/receiver/tb_receiver.f --top tb_receiver \
