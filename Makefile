@@ -224,7 +224,7 @@ coverage-report:
 # with {bench}, {seed} and {plusargs} filled in per run, and so does
 # MUTANT_LINK_SIM_<bench> for each link bench that a row can name as link-<bench>.
 MUTANT_TIMEOUT ?= 600
-MUTANT_LINK_BENCHES := pair peer sender receiver receiver-odd
+MUTANT_LINK_BENCHES := pair peer framer sender receiver receiver-odd
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) \
   --top-command '$(MUTANT_TOP_SIM)' --unit-command '$(MUTANT_UNIT_SIM)' \
   $(foreach b,$(MUTANT_LINK_BENCHES),--bench-command 'link-$(b)=$(MUTANT_LINK_SIM_$(b))') \
