@@ -343,21 +343,19 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage-link`` on 8 shared
-cores. Of 120 runs, 119 passed and ``pair_registers`` failed as its known
-issue, so its points are left out of the score.
+cores, on the final RTL without the framer bench, which was added later and
+adds no scored line. All 134 runs passed.
 
 ============================== ==================== ======
 Measure                        Result               Target
 ============================== ==================== ======
-Lines of ``rtl/link``          581 of 581 (100.0%)  90%
-Branches of ``rtl/link``       440 of 440 (100.0%)  90%
+Lines of ``rtl/link``          607 of 607 (100.0%)  90%
+Branches of ``rtl/link``       468 of 468 (100.0%)  90%
 Cover points                   55 of 55             all
-CPU time of builds and runs    12.3 min             none
 ============================== ==================== ======
 
-The builds take nearly all of the CPU time and the runs about 45 s. That
-puts the target near 3 minutes at ``JOBS=4`` on an idle machine, an estimate
-from the CPU time that was not measured on its own.
+An earlier run on the same machine took 12.3 min of CPU time, nearly all of
+it in the builds, with the runs about 45 s.
 
 Mutants
 -------

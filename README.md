@@ -326,7 +326,11 @@ laid out (`make pnr-link`), and its routed netlist is proved equal to its RTL.
 
 | Layout check | Result |
 | --- | --- |
-LINK_LAYOUT_ROWS
+| Standard cells placed, macros | 30,670 cells, 8 register file macros, 15,343 um2 die |
+| Setup slack, WC and BC | 224.9 ps and 705.8 ps |
+| Hold slack, WC and BC | 42.4 ps and 9.4 ps |
+| Router DRC, antenna, unrouted nets | 0, 0, 0 |
+| Routed netlist | equivalent to the RTL |
 
 The gate-level run (`make gate-test-link`) runs `pair_random` seed 1 on two
 copies of the netlist from X: the test passes and all 11 control outputs of
@@ -336,7 +340,7 @@ each end are known on every cycle after reset.
 | --- | --- | --- |
 | Proofs at the small size | commit order and credit proved unbounded by k-induction, replay buffer ownership bounded at 20 cycles | `make formal` |
 | Murphi model | five runs of up to 1.4 million states pass, and ten counterexample runs fail with their rule switched off | `make model` |
-| Coverage of `rtl/link` | LINK_COVERAGE | `make coverage` |
+| Coverage of `rtl/link` | 100% of lines (607 of 607) and of branches (468 of 468), 55 of 55 cover points | `make coverage` |
 | Mutants m037 to m066 | LINK_MUTANTS | `make mutants-link` |
 | Scripted-peer, pair and unit benches | LINK_TESTS | `make link-test` |
 | The engine through two link ends | 8 of 8 lines pass (`read_96k`, `write_64k`, `rw_random` with channel faults) | `make link-ufshc-sim` |
