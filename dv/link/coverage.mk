@@ -1,15 +1,16 @@
 # LINK COVERAGE
-# The pair, scripted-peer, sender and receiver benches are built again with line
-# and user coverage, their test lists run, and the points of rtl/link are scored
-# on their own against dv/coverage/link_exclusions.tsv and link_points.tsv. The
-# engine-over-link bench is left out to keep the run short, because it builds
-# the whole engine testbench.
+# The pair, scripted-peer, framer, sender and receiver benches are built again
+# with line and user coverage, their test lists run, and the points of rtl/link
+# are scored on their own against dv/coverage/link_exclusions.tsv and
+# link_points.tsv. The engine-over-link bench is left out to keep the run
+# short, because it builds the whole engine testbench.
 LINK_COV_DIR = $(COV_DIR)/link
 LINK_COV_VFLAGS = $(COV_VFLAGS) dv/coverage/link_coverage.vlt
 LINK_COV_POINTS := dv/coverage/mo_link_cov_points.sv
 LINK_COV_FIRST = $(subst link-pair/,cov-link-pair/,$(LINK_FIRST))
 LINK_COV_RUN = dv/coverage/run_one.sh --variant $(abspath $(LINK_COV_DIR))/data
-LINK_COV_UNITS := sender receiver
+LINK_COV_UNITS := framer sender receiver
+LINK_UNIT_TOP_framer := tb_link_framer
 LINK_UNIT_TOP_sender := tb_link_sender
 LINK_UNIT_TOP_receiver := tb_receiver
 

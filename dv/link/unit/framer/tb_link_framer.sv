@@ -116,7 +116,7 @@ module tb_link_framer;
     up_last <= (left <= 8);
     // Keep on a middle beat is ignored, and a full last beat may come as zero.
     if (left > 8) up_keep <= 8'($urandom);
-    else if (count == 8 && $urandom_range(1)) up_keep <= 8'h00;
+    else if (count == 8 && $urandom_range(1) != 0) up_keep <= 8'h00;
     else up_keep <= 8'((1 << count) - 1);
   endtask
 
