@@ -28,10 +28,12 @@ symbol error flags).
      - ``tb_top`` built with ``TB_OVER_LINK``, ``dv/link/tests/testlist_ufshc``
      - ``read_96k``, ``write_64k`` and ``rw_random`` with channel faults, with
        the engine's own checks and a scoreboard of every packet
-   * - Sender and receiver units
-     - ``dv/link/unit/sender``, ``dv/link/unit/receiver``
+   * - Framer, sender and receiver units
+     - ``dv/link/unit/framer``, ``dv/link/unit/sender``,
+       ``dv/link/unit/receiver``
      - each path against its own scripted neighbours, including the timing
-       targets of each side
+       targets of each side, and the framer against a frame table that holds
+       push ready low for up to 3,000 cycles and frees late
 
 ``make link-test`` runs the first two environments and the unit benches in
 Verilator and in the second simulator, and ``make link-ufshc-sim`` the third.
@@ -262,8 +264,8 @@ Coverage
 --------
 
 ``make coverage`` scores the link block beside the engine, through its own
-target ``coverage-link``. The pair, scripted-peer, sender and receiver benches
-are built again with Verilator's line coverage and user cover points, every
+target ``coverage-link``. The pair, scripted-peer, framer, sender and receiver
+benches are built again with Verilator's line coverage and user cover points, every
 line of their test lists runs, and the merged data of ``rtl/link`` alone is
 scored against 90% of lines and of branches. The common parts are scored with
 the engine. The engine-over-link bench is left out to keep the run short,
@@ -368,6 +370,8 @@ data, and committed before any run. ``make mutants-link`` applies each to a
 copy of the tree and runs its test in the second simulator. All 30 are killed
 except m041, which eqy proves equal to the design (``make mutant-equiv``) and
 which is waived in ``dv/mutants/waivers.tsv``. Ten of the kills come from the
-design's own assertions or the RAM wrapper's, not from bench checks. The
+design's own assertions or the RAM wrapper's, not from bench checks. m037 is
+run on the framer bench, because inside the block the sender never holds push
+ready low while the framer offers a frame. The
 Init phase change and the review fixes moved the lines of 16 rows without
 changing their text, and their line numbers were updated.
