@@ -6,7 +6,10 @@ interface specification by engineers who did not read the RTL, with one
 reference model of a link end (``dv/link/tb/tb_link_model_pkg.sv``) and one
 channel model (``dv/link/tb/tb_link_channel.sv``, 64 cycles each way, keeping
 word order, with random and one-shot drops, bit errors, control flag flips and
-symbol error flags).
+symbol error flags). The unit benches and the peer tests added for coverage
+and for the review findings came later, and the authors of the unit benches
+and of the coverage tests had read the units. Their expected values still
+come from the specification and from the stimulus.
 
 .. list-table::
    :header-rows: 1
@@ -345,8 +348,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from one run of ``make coverage-link`` on 8 shared
-cores, on the final RTL without the framer bench, which was added later and
-adds no scored line. All 134 runs passed.
+cores, on the final RTL before the framer bench joined the run. All 134 runs
+passed.
 
 ============================== ==================== ======
 Measure                        Result               Target
