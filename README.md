@@ -345,6 +345,10 @@ each end are known on every cycle after reset.
 | Scripted-peer, pair and unit benches | 28 pair, 73 scripted-peer and 39 unit-bench lines pass in Verilator and again in the simulator (280 runs) | `make link-test` |
 | The engine through two link ends | 8 of 8 lines pass (`read_96k`, `write_64k`, `rw_random` with channel faults) | `make link-ufshc-sim` |
 
+`bash .ci/run` on a clean clone of this tree, with the link block in every
+check, ran for about 1,645 s on 8 cores. Every check passed, with the one
+known failure of the engine's list (`perf_write_latency_busy` seed 4).
+
 ## Known issues
 
 - A Task Management Request waits for a packet already started on the
