@@ -636,8 +636,9 @@ A queue has work when it is enabled, CTRL.ENABLE is set, it is not halted and
 its tail differs from the engine's fetch position. A tail equal to the head
 means an empty queue, so an SQ holds at most its size minus one descriptors. The fetcher serves such
 queues by weighted round robin: a queue sends up to WEIGHT descriptors in its
-turn, then the turn passes on. Up to 8 descriptors are prefetched, each read as
-one 64-byte burst. A doorbell written while the queue is being fetched is
+turn, then the turn passes on. Up to 8 descriptors are prefetched, and one
+more waits at the allocator, so up to 9 are read ahead of their tags. Each is
+read as one 64-byte burst. A doorbell written while the queue is being fetched is
 never lost, and the fetcher sees the new tail within a few cycles.
 
 Clearing CTRL.ENABLE stops fetching. Descriptors already fetched run to
