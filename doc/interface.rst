@@ -781,7 +781,8 @@ is also logged in ERR_LOG.
    * - AXI error on a descriptor read
      - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
        completion, logged. Reads of the queue issued before the halt took
-       effect (up to two) still run. Disabling the queue clears the halt
+       effect (up to seven after the failing one) still run. Disabling the
+       queue clears the halt
      - 0x22
    * - AXI error on a completion entry write
      - entry lost, tag freed, no further entries written to that CQ until it
