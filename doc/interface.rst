@@ -470,8 +470,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0018
      - TAG_LIMIT
      - RW
-     - [8:0] tags in flight, clamped to 1 to 256
-     - 256
+     - [8:0] tags in flight, clamped to 1 to the number of tags
+     - the number of tags (256)
    * - 0x001C
      - DOUT_SEG
      - RW
@@ -481,8 +481,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0020
      - GRANT_LIMIT
      - RW
-     - [2:0] outstanding grants per tag, clamped to 1 to 4
-     - 4
+     - [2:0] outstanding grants per tag, clamped to 1 to the grants per tag
+     - the configuration's grants per tag (4)
    * - 0x0024
      - TM_CQ
      - RW
