@@ -618,7 +618,8 @@ The base, size and CQ number of a queue take writes only while the queue is
 disabled, so a single SQ_CTRL write that sets ENABLE and the CQ number takes
 the CQ number when the queue was disabled before the write. Registers with a
 clamped or rounded field read back the stored value. A CQ number at or above the number of queues is ignored. Entry
-writes already issued when a CQ is disabled still land, so software waits for
+writes already issued when a CQ is disabled still land, and entries not yet
+issued wait, with their tags, until it is enabled again, so software waits for
 STATUS.IDLE before reusing the ring's memory. While a queue is disabled its tail, heads and phase are held at
 their reset values (phase 1) and doorbell writes are ignored, so enabling a
 queue starts it empty. A doorbell value at or above the queue size is ignored
@@ -697,7 +698,7 @@ space. The order of entries across commands is free, also within one SQ.
 
 A CQ's interrupt is raised when the entries written since the last CQ_HEAD
 write reach COUNT, or when TIMER is nonzero and TIMER x 16 cycles have passed
-since the first such entry. It is raised only after the entry's own write has
+since the acknowledge of the first such entry's write. It is raised only after the entry's own write has
 been acknowledged, and ``irq_o`` shows it while IRQ_ENABLE is set. A write to
 CQ_HEAD clears it, along with the count and the timer. An entry written just
 before the head write is then not counted, so software checks the queue again
@@ -786,7 +787,8 @@ is also logged in ERR_LOG.
      - 0x22
    * - AXI error on a completion entry write
      - entry lost, tag freed, no further entries written to that CQ until it
-       is disabled, logged
+       is disabled, logged. Entries waiting for it keep their tags and are
+       written once it is enabled again
      - 0x23
    * - read error on the data of a Data Out segment
      - the rest of the grant and the command's later grants discarded. An
