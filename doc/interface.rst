@@ -642,7 +642,8 @@ more waits at the allocator, so up to 9 are read ahead of their tags. Each is
 read as one 64-byte burst. A doorbell written while the queue is being fetched is
 never lost, and the fetcher sees the new tail within a few cycles.
 
-Clearing CTRL.ENABLE stops fetching. Descriptors already fetched run to
+Clearing CTRL.ENABLE stops fetching, and at most 5 descriptor reads already
+chosen still go out. Descriptors already fetched run to
 completion. STATUS.IDLE is 1 only when no tag is live, no descriptor is
 prefetched or being read, no completion is pending and no task management
 slot is busy.
