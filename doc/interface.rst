@@ -325,8 +325,9 @@ Scatter list
 A scatter list is an array of 16-byte entries: bytes 0 to 7 the buffer
 address (any byte alignment), bytes 8 to 11 its length in bytes (at least
 1), bytes 12 to 15 reserved. The transfer's bytes fill the entries in order.
-An entry of length 0, or data beyond the last entry, is an error (code 0x25)
-on the command. Data In bytes that fall there are not written. A Data Out
+Transfer bytes that fall in an entry of length 0, or past the last entry, are
+an error (code 0x25) on the command. An entry that no byte reaches is not.
+Data In bytes that fall there are not written. A Data Out
 segment that needs them is treated like a read error (see the error table).
 
 Completion entry
@@ -774,11 +775,13 @@ is also logged in ERR_LOG.
      -
    * - AXI error on a data write or read
      - error on the command, the rest of its data and its response buffer
-       write dropped (reads return zeros)
+       write dropped (reads return zeros), for a Data Out read from when the
+       engine takes the failing bytes for their segment
      - 0x20
    * - AXI error on a scatter list read
      - error on the command, its data and its response buffer write
-       dropped
+       dropped. A segment already started is handled as after a Data Out
+       read error (0x24)
      - 0x21
    * - AXI error on a descriptor read
      - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
