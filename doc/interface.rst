@@ -967,7 +967,9 @@ function, byte 20 the target's task tag (Abort Task and Query Task), data
 segment length 0. Task Management Requests go before any Command, Query
 Request, NOP OUT or Data Out that has not started. From the doorbell until
 the request has been handed to the transmit side, no new Command, Query
-Request or NOP OUT starts.
+Request or NOP OUT starts. A Command, Query Request or NOP OUT may still
+start in the two cycles after the doorbell write is accepted, and it is then
+in the walk's scope as sent.
 
 The transmit side drops a command that has not been sent when its tag is
 aborting or answered. A tag whose dropped command, dropped RTT or discarded
@@ -991,8 +993,9 @@ in flight is late traffic.
   (aborted). The first answer of a tag wins: a Response that arrives before
   this completes the command with its own status, and one after it is late
   traffic.
-- A Query Task result never answers its tag.
-- After any other result (failure, Reject, timeout) a scoped tag that lost
+- A Query Task result never answers its tag and restarts no timer.
+- After any other result (failure, Reject, timeout) of an Abort Task, Logical
+  Unit Reset, Clear Task Set or Target Reset, a scoped tag that lost
   traffic is marked expired at once, and the other scoped tags restart their
   command timer. A dropped command or RTT, or a discarded grant, of an open
   tag whose scope has already been released also marks it expired at once.
@@ -1002,8 +1005,8 @@ in flight is late traffic.
 
 A scoped tag can't retire until its slot's result. The aborting mark does not
 stop Data In, which is still written. An RTT for an aborting tag, or for one
-that has lost traffic, is dropped with error 0x18 on the tag. Grants of an
-aborting or answered tag are discarded at the next segment boundary.
+that has lost traffic, is dropped with error 0x18 on the tag. Each grant of
+an aborting or answered tag is discarded at its own next segment boundary.
 
 Timeouts and sequence numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
