@@ -439,12 +439,15 @@ On going down:
   for new packets until the link is Up;
 - a frame being received is dropped and counted;
 - committed frames of a packet whose last frame was never committed are
-  discarded and counted, and whole committed packets are still delivered;
-- a packet partly sent on the upper receive stream is ended at once by one
-  extra beat with ``data`` and ``keep`` zero and ``last`` set, sent after the
-  beat offered at that moment if there is one;
+  discarded and counted, and whole committed packets are still delivered,
+  also one whose delivery has begun;
+- a packet partly sent on the upper receive stream whose last frame was never
+  committed is ended at once by one extra beat with ``data`` and ``keep`` zero
+  and ``last`` set, sent after the beat offered at that moment if there is one;
 - AFC and NAC words not yet taken for sending are dropped, and every timer
   stops. Words already taken are sent after the frame in progress.
+
+A frame that ends because the link goes down is counted in RX_DISCARDS only.
 
 Every state change sets an interrupt cause, and the cause of the last change
 to Down is kept in ``STATUS.DOWN_CAUSE``.
