@@ -193,8 +193,9 @@ number of frames held in a 512-word buffer at 64.
 
 The receiver advertises a cumulative credit limit. It is set at the start of
 each session to the free space of its receive buffer, and it rises by the
-charge of every frame that leaves the buffer (delivered or discarded). With
-the buffer empty at the start of the session this is the words delivered so
+charge of every frame that leaves the buffer (delivered or discarded).
+Frames discarded at a link down hold their space until delivery passes them.
+With the buffer empty at the start of the session this is the words delivered so
 far plus the buffer size. The limit never falls within a session.
 
 The sender keeps the cumulative charge of frames sent for the first time in
