@@ -325,8 +325,9 @@ Scatter list
 A scatter list is an array of 16-byte entries: bytes 0 to 7 the buffer
 address (any byte alignment), bytes 8 to 11 its length in bytes (at least
 1), bytes 12 to 15 reserved. The transfer's bytes fill the entries in order.
-An entry of length 0, or data beyond the last entry, is an error (code 0x25)
-on the command. Data In bytes that fall there are not written. A Data Out
+Transfer bytes that fall in an entry of length 0, or past the last entry, are
+an error (code 0x25) on the command. An entry that no byte reaches is not.
+Data In bytes that fall there are not written. A Data Out
 segment that needs them is treated like a read error (see the error table).
 
 Completion entry
@@ -470,8 +471,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0018
      - TAG_LIMIT
      - RW
-     - [8:0] tags in flight, clamped to 1 to 256
-     - 256
+     - [8:0] tags in flight, clamped to 1 to the number of tags
+     - the number of tags (256)
    * - 0x001C
      - DOUT_SEG
      - RW
@@ -481,8 +482,8 @@ queues at or above the configured number, read as 0 and ignore writes.
    * - 0x0020
      - GRANT_LIMIT
      - RW
-     - [2:0] outstanding grants per tag, clamped to 1 to 4
-     - 4
+     - [2:0] outstanding grants per tag, clamped to 1 to the grants per tag
+     - the configuration's grants per tag (4)
    * - 0x0024
      - TM_CQ
      - RW
@@ -618,7 +619,8 @@ The base, size and CQ number of a queue take writes only while the queue is
 disabled, so a single SQ_CTRL write that sets ENABLE and the CQ number takes
 the CQ number when the queue was disabled before the write. Registers with a
 clamped or rounded field read back the stored value. A CQ number at or above the number of queues is ignored. Entry
-writes already issued when a CQ is disabled still land, so software waits for
+writes already issued when a CQ is disabled still land, and entries not yet
+issued wait, with their tags, until it is enabled again, so software waits for
 STATUS.IDLE before reusing the ring's memory. While a queue is disabled its tail, heads and phase are held at
 their reset values (phase 1) and doorbell writes are ignored, so enabling a
 queue starts it empty. A doorbell value at or above the queue size is ignored
@@ -636,11 +638,13 @@ A queue has work when it is enabled, CTRL.ENABLE is set, it is not halted and
 its tail differs from the engine's fetch position. A tail equal to the head
 means an empty queue, so an SQ holds at most its size minus one descriptors. The fetcher serves such
 queues by weighted round robin: a queue sends up to WEIGHT descriptors in its
-turn, then the turn passes on. Up to 8 descriptors are prefetched, each read as
-one 64-byte burst. A doorbell written while the queue is being fetched is
+turn, then the turn passes on. Up to 8 descriptors are prefetched, and one
+more waits at the allocator, so up to 9 are read ahead of their tags. Each is
+read as one 64-byte burst. A doorbell written while the queue is being fetched is
 never lost, and the fetcher sees the new tail within a few cycles.
 
-Clearing CTRL.ENABLE stops fetching. Descriptors already fetched run to
+Clearing CTRL.ENABLE stops fetching, and at most 5 descriptor reads already
+chosen still go out. Descriptors already fetched run to
 completion. STATUS.IDLE is 1 only when no tag is live, no descriptor is
 prefetched or being read, no completion is pending and no task management
 slot is busy.
@@ -696,7 +700,7 @@ space. The order of entries across commands is free, also within one SQ.
 
 A CQ's interrupt is raised when the entries written since the last CQ_HEAD
 write reach COUNT, or when TIMER is nonzero and TIMER x 16 cycles have passed
-since the first such entry. It is raised only after the entry's own write has
+since the acknowledge of the first such entry's write. It is raised only after the entry's own write has
 been acknowledged, and ``irq_o`` shows it while IRQ_ENABLE is set. A write to
 CQ_HEAD clears it, along with the count and the timer. An entry written just
 before the head write is then not counted, so software checks the queue again
@@ -771,20 +775,24 @@ is also logged in ERR_LOG.
      -
    * - AXI error on a data write or read
      - error on the command, the rest of its data and its response buffer
-       write dropped (reads return zeros)
+       write dropped (reads return zeros), for a Data Out read from when the
+       engine takes the failing bytes for their segment
      - 0x20
    * - AXI error on a scatter list read
      - error on the command, its data and its response buffer write
-       dropped
+       dropped. A segment already started is handled as after a Data Out
+       read error (0x24)
      - 0x21
    * - AXI error on a descriptor read
      - queue halted (SQ_HEAD.HALTED), descriptor discarded without a
        completion, logged. Reads of the queue issued before the halt took
-       effect (up to two) still run. Disabling the queue clears the halt
+       effect (up to seven after the failing one) still run. Disabling the
+       queue clears the halt
      - 0x22
    * - AXI error on a completion entry write
      - entry lost, tag freed, no further entries written to that CQ until it
-       is disabled, logged
+       is disabled, logged. Entries waiting for it keep their tags and are
+       written once it is enabled again
      - 0x23
    * - read error on the data of a Data Out segment
      - the rest of the grant and the command's later grants discarded. An
@@ -959,7 +967,9 @@ function, byte 20 the target's task tag (Abort Task and Query Task), data
 segment length 0. Task Management Requests go before any Command, Query
 Request, NOP OUT or Data Out that has not started. From the doorbell until
 the request has been handed to the transmit side, no new Command, Query
-Request or NOP OUT starts.
+Request or NOP OUT starts. A Command, Query Request or NOP OUT may still
+start in the two cycles after the doorbell write is accepted, and it is then
+in the walk's scope as sent.
 
 The transmit side drops a command that has not been sent when its tag is
 aborting or answered. A tag whose dropped command, dropped RTT or discarded
@@ -983,8 +993,9 @@ in flight is late traffic.
   (aborted). The first answer of a tag wins: a Response that arrives before
   this completes the command with its own status, and one after it is late
   traffic.
-- A Query Task result never answers its tag.
-- After any other result (failure, Reject, timeout) a scoped tag that lost
+- A Query Task result never answers its tag and restarts no timer.
+- After any other result (failure, Reject, timeout) of an Abort Task, Logical
+  Unit Reset, Clear Task Set or Target Reset, a scoped tag that lost
   traffic is marked expired at once, and the other scoped tags restart their
   command timer. A dropped command or RTT, or a discarded grant, of an open
   tag whose scope has already been released also marks it expired at once.
@@ -994,8 +1005,8 @@ in flight is late traffic.
 
 A scoped tag can't retire until its slot's result. The aborting mark does not
 stop Data In, which is still written. An RTT for an aborting tag, or for one
-that has lost traffic, is dropped with error 0x18 on the tag. Grants of an
-aborting or answered tag are discarded at the next segment boundary.
+that has lost traffic, is dropped with error 0x18 on the tag. Each grant of
+an aborting or answered tag is discarded at its own next segment boundary.
 
 Timeouts and sequence numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

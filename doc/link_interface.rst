@@ -193,8 +193,9 @@ number of frames held in a 512-word buffer at 64.
 
 The receiver advertises a cumulative credit limit. It is set at the start of
 each session to the free space of its receive buffer, and it rises by the
-charge of every frame that leaves the buffer (delivered or discarded). With
-the buffer empty at the start of the session this is the words delivered so
+charge of every frame that leaves the buffer (delivered or discarded).
+Frames discarded at a link down hold their space until delivery passes them.
+With the buffer empty at the start of the session this is the words delivered so
 far plus the buffer size. The limit never falls within a session.
 
 The sender keeps the cumulative charge of frames sent for the first time in
@@ -439,12 +440,15 @@ On going down:
   for new packets until the link is Up;
 - a frame being received is dropped and counted;
 - committed frames of a packet whose last frame was never committed are
-  discarded and counted, and whole committed packets are still delivered;
-- a packet partly sent on the upper receive stream is ended at once by one
-  extra beat with ``data`` and ``keep`` zero and ``last`` set, sent after the
-  beat offered at that moment if there is one;
+  discarded and counted, and whole committed packets are still delivered,
+  also one whose delivery has begun;
+- a packet partly sent on the upper receive stream whose last frame was never
+  committed is ended at once by one extra beat with ``data`` and ``keep`` zero
+  and ``last`` set, sent after the beat offered at that moment if there is one;
 - AFC and NAC words not yet taken for sending are dropped, and every timer
   stops. Words already taken are sent after the frame in progress.
+
+A frame that ends because the link goes down is counted in RX_DISCARDS only.
 
 Every state change sets an interrupt cause, and the cause of the last change
 to Down is kept in ``STATUS.DOWN_CAUSE``.
