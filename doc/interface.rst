@@ -620,8 +620,9 @@ disabled, so a single SQ_CTRL write that sets ENABLE and the CQ number takes
 the CQ number when the queue was disabled before the write. Registers with a
 clamped or rounded field read back the stored value. A CQ number at or above the number of queues is ignored. Entry
 writes already issued when a CQ is disabled still land, and entries not yet
-issued wait, with their tags, until it is enabled again, so software waits for
-STATUS.IDLE before reusing the ring's memory. While a queue is disabled its tail, heads and phase are held at
+issued wait, with their tags, until it is enabled again. STATUS.IDLE stays 0
+while they wait, so software lets the queue's commands complete before it
+disables a CQ to reuse the ring's memory. While a queue is disabled its tail, heads and phase are held at
 their reset values (phase 1) and doorbell writes are ignored, so enabling a
 queue starts it empty. A doorbell value at or above the queue size is ignored
 and logged with code 0x40 (the log's tag field is the queue number, plus 0x20
@@ -903,8 +904,8 @@ request fields read back the escalation request in progress or the last one.
 
 A doorbell for a busy slot is ignored and logged with code 0x41 (source 5,
 the log's tag field holds the slot number). A slot is also busy while none
-of its sequence numbers is free (see below). BUSY rises in the cycle after
-the doorbell write is accepted. OUTCOME and the service response keep the
+of its sequence numbers is free (see below). BUSY rises in the third cycle
+after the doorbell write is accepted. OUTCOME and the service response keep the
 result of the last request until the next doorbell.
 
 .. list-table:: OUTCOME values and the response byte of the entry
