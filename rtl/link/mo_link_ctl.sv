@@ -107,11 +107,14 @@ module mo_link_ctl
   logic init_out_q;  // first INIT of this phase accepted by the PHY
   logic [2:0] init_queued_q;  // INITs taken by the sender, not yet accepted
   logic [2:0] init_older_q;  // of those, INITs taken in an earlier phase
+  logic first_out;
+  logic listen_q;  // quiet time over, peer INITs may be heard
   logic hear;
   logic hear_new;  // first INIT of the peer, or one of a new peer phase
   logic session_afc_q;
 
-  assign hear = in_init && rx_ctrl_i.init && init_out_q;
+  assign first_out = in_init && init_accepted_i && init_older_q == '0 && !init_out_q;
+  assign hear = in_init && rx_ctrl_i.init && listen_q;
   assign hear_new = hear && (!heard_q || !peer_same);
   assign up_go = in_init && echo_ours &&
       ((hear && rx_ctrl_i.heard) || (rx_ctrl_i.afc && session_afc_q));
@@ -194,13 +197,44 @@ module mo_link_ctl
         if (hear) begin
           heard_q <= 1'b1;
         end
-        if (in_init && init_accepted_i && init_older_q == '0) begin
+        if (first_out) begin
           init_out_q <= 1'b1;
         end
       end
 
       session_afc_q <= (state_d == LinkUp) ||
           ((state_d == LinkInit) && !enter_init && (heard_q || hear));
+    end
+  end
+
+  // QUIET TIME
+  // After a reset of both ends the phase starts again at 1, so a word from
+  // before the reset can echo it. A peer INIT is heard only if it reached the
+  // PHY receive port INIT_TIMER or more cycles after our first INIT of the
+  // phase was accepted, so listen follows the count by the receiver's depth.
+  timer_t       quiet_count_q;
+  logic   [1:0] quiet_tail_q;
+  logic         quiet_last;
+
+  assign quiet_last = init_out_q && (quiet_count_q == TimerLast);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+      quiet_tail_q  <= '0;
+      listen_q      <= 1'b0;
+    end else if (enter_init || go_down) begin
+      quiet_count_q <= '0;
+      quiet_tail_q  <= '0;
+      listen_q      <= 1'b0;
+    end else begin
+      if (first_out) begin
+        quiet_count_q <= cfg_i.init_timer;
+      end else if (quiet_count_q != '0) begin
+        quiet_count_q <= quiet_count_q - 1'b1;
+      end
+      quiet_tail_q <= {quiet_tail_q[0], quiet_last};
+      listen_q     <= listen_q || quiet_tail_q[1];
     end
   end
 
@@ -451,6 +485,36 @@ module mo_link_ctl
                    ctrl_req_o.afc || $past(
       afc_sent_i
   ));
+
+  // Quiet time
+  // The age counts cycles since our first INIT of the phase was accepted, and
+  // a word reaches rx_ctrl_i three cycles after the PHY receive port.
+  localparam int unsigned AgeMax = 32'h0002_0000;
+  int unsigned quiet_age;
+  logic        quiet_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_age <= 0;
+    end else if (enter_init || go_down) begin
+      quiet_age <= 0;
+    end else if (first_out) begin
+      quiet_age <= 1;
+    end else if (quiet_age != 0 && quiet_age < AgeMax) begin
+      quiet_age <= quiet_age + 1;
+    end
+  end
+
+  assign quiet_over = init_out_q && quiet_age >= 32'(cfg_i.init_timer) + 32'd3;
+
+  quiet_not_heard_a :
+  assert property (in_init && rx_ctrl_i.init && !quiet_over |-> !hear);
+  quiet_over_heard_a :
+  assert property (in_init && rx_ctrl_i.init && quiet_over |-> hear);
+  quiet_stays_init_a :
+  assert property (in_init && !quiet_over |-> !heard_q && !session_afc_o && state_d != LinkUp);
+  quiet_starts_a :
+  assert property (first_out && !go_down |=> quiet_count_q == $past(cfg_i.init_timer));
 `endif
 
 endmodule
