@@ -559,9 +559,12 @@ tests are described in ``doc/link_verification.rst``, and they run in
        the reset can still echo the current phase (model case
        ``link_reset_phase_repeats``).
      - moderate
-     - None. Control state is reset, so the phase restarts at 0. Listed as a
-       known issue.
-     - none
+     - Control state stays reset, so time must tell old words from new. A
+       peer INIT is heard only after a quiet time of ``INIT_TIMER`` cycles
+       from the first INIT of the phase, and ``INIT_TIMER`` has a lower bound
+       that lets every word the peer sent before it took in that INIT arrive
+       first.
+     - model run ``link_resets``
    * - LT-1
      - The first INIT of a phase counted as sent when the sender took it,
        while the PHY still held it, so a stale peer INIT brought the link up.

@@ -201,8 +201,13 @@ one, so a stage holds one decrement and one compare against a constant.
 
 - INIT is pending at the start of Init, when its timer runs out after the
   last INIT was taken, and when the peer is first heard or heard in a new
-  phase. A peer INIT counts as heard only after our first INIT of the phase
-  was taken, and that INIT always carries the flag clear.
+  phase. Our first INIT of the phase always carries the flag clear.
+- A peer INIT counts as heard only after the quiet time. A second 16-bit
+  counter is loaded with ``INIT_TIMER`` when the PHY accepts our first INIT of
+  the phase, past any INIT of an earlier phase still queued. When it reaches
+  one, a listen flag is set three cycles later, which is the receiver's depth
+  from its port to ``rx_ctrl``. Only a peer INIT that arrives while the flag
+  is set is heard, so the rule holds at the PHY ports.
 - NAC is pending on a frame in error while no NAC is outstanding, and again
   when ``NAC_TIMER`` runs out after the last NAC was taken. A commit clears
   the outstanding NAC, its timer and a NAC still pending.

@@ -374,6 +374,16 @@ way back, and the replay limit counts replays that were not needed. With a
 64-cycle channel, ``AFC_FRAMES`` above about 10 fills the replay buffer
 before the acknowledgment returns unless ``AFC_TIMER`` is short.
 
+``INIT_TIMER`` must be at least twice the channel's one-way latency plus 40
+cycles (168 with a 64-cycle channel). The latency runs from a word's
+acceptance at one end's PHY transmit port to its cycle at the other end's PHY
+receive port, and it includes any time the PHY holds ready low. The peer
+passes an INIT from its PHY receive port to its link control in 3 cycles, and
+its sender then needs at most 36 cycles to hand the PHY the end word of a
+256-byte frame taken in that cycle, so every word that the peer sent before it
+took in the block's first INIT arrives within twice the latency plus 39
+cycles of that INIT's acceptance, inside the quiet time.
+
 Link states
 -----------
 
@@ -393,9 +403,15 @@ Bring-up
   carries the receive buffer size, the block's phase, the heard flag and,
   with the flag, the peer phase it heard. The first INIT of every Init phase
   has the flag clear.
-- The peer counts as heard on the first INIT from it that arrives after that
-  first INIT was accepted by the PHY transmit port. Its phase is kept as the
-  peer phase. A later INIT in Init with another phase replaces the kept one.
+- The quiet time of an Init phase starts in the cycle in which the PHY
+  transmit port accepts the phase's first INIT and lasts ``INIT_TIMER``
+  cycles. The peer counts as heard on the first INIT from it that reaches the
+  PHY receive port after the quiet time, so ``INIT_TIMER`` or more cycles
+  after that acceptance. Its phase is kept as the peer phase. A later INIT in
+  Init with another phase replaces the kept one.
+- INIT and AFC words that arrive before the quiet time ends are counted and
+  recorded as usual (``AFCS_RECEIVED``, ``PEER``), but they neither make the
+  peer heard nor take the link up.
 - Init to Up: once the peer has been heard, an INIT with the heard flag that
   echoes the block's own phase, or a good AFC that echoes it, takes the link
   up (the INIT that makes the peer heard, or one that replaces the kept peer
@@ -404,7 +420,11 @@ Bring-up
   the session.
 - An INIT or AFC that the peer sent before it heard the block's current INIT
   echoes an older phase, or none, so words left in the channel from an earlier
-  phase can neither bring an end up nor be taken as the peer's answer.
+  phase can neither bring an end up nor be taken as the peer's answer. After
+  a reset of both ends the phases start again at 1, and a word from before
+  the reset can echo the current phase. Such a word was sent before the peer
+  took in the block's first INIT of the phase, so with ``INIT_TIMER`` within
+  its bound (see Timer bounds) it arrives during the quiet time.
 - Both ends start each session at sequence number 0, with an empty frame
   table, an empty replay buffer and the receive credit limit at the free space
   of the receive buffer.
@@ -520,7 +540,7 @@ receive port) within 8 cycles, and ``irq_o`` follows ``INT_CAUSE`` and
    * - 0x024
      - INIT_TIMER
      - RW
-     - 15:0 cycles, 0 written as 1
+     - 15:0 cycles between INITs and of the quiet time, 0 written as 1
      - 1024
    * - 0x028
      - REPLAY_LIMIT

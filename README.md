@@ -300,8 +300,9 @@ Features:
 - AFC by count (`AFC_FRAMES`), timer, refresh and after a duplicate. One NAC
   per error episode, resent by `NAC_TIMER`. Replay on NAC and on
   `REPLAY_TIMER`, with `REPLAY_LIMIT`.
-- An INIT handshake with a heard flag and an 8-bit phase echoed in INIT and
-  AFC, so words of an earlier phase never bring an end up.
+- An INIT handshake with a heard flag, an 8-bit phase echoed in INIT and
+  AFC, and a quiet time after the first INIT of each phase, so words of an
+  earlier phase or from before a reset never bring an end up.
 - Link down on a peer restart, the replay limit or a protocol error, with the
   flushes of the specification. Automatic or software restart.
 - 16 event counters and 8 interrupt causes.
@@ -407,13 +408,6 @@ known failure of the engine's list (`perf_write_latency_busy` seed 4).
   Every runner in `make ci` reads the exit code.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
-- Link-layer engine: the Init phase number is reset with the rest of the
-  control state, so after a reset of both ends in quick succession a word
-  left in the channel from before the resets can echo the current phase
-  again. The Murphi model's case `link_reset_phase_repeats` shows such a
-  word taking an end up on an AFC of the old session, which ends in a
-  protocol error and a link down. The model keeps the phase through a reset,
-  which the reset rule of the RTL does not allow.
 - Link-layer engine: the receiver's free-space stage holds a 16-bit compare
   and a 16-bit add in series, and the end word's CRC compare feeds the same
   add. Synthesis meets the clock with these paths off the worst list, but
@@ -424,3 +418,10 @@ known failure of the engine's list (`perf_write_latency_busy` seed 4).
 - Link-layer engine: no random test mixes restarts with words of an earlier
   phase left in the channel. The directed tests send such words one at a
   time.
+- Link-layer engine: nine scripted-peer tests (`bringup_basic`,
+  `bringup_stale_init`, `bringup_stale_echo`, `init_new_phase_replaces`,
+  `rx_missing_first`, `rx_long_frame`, `cause_write_meets_event`,
+  `disable_meets_commit` and `credit_wrap`) answer the block's first INIT at
+  once and expect the flagged INIT within a round trip. The quiet time of
+  the specification's bring-up rules forbids that, so they fail until they
+  wait `INIT_TIMER` cycles first.
