@@ -11,8 +11,8 @@ and the test, proof or run that covers it. The tests are described in
 Every test named in the tables passed in one run in the simulator on the
 current RTL, with the seeds of its test list, and every proof named passed in
 one ``make formal`` run. The figures in parentheses come from that run. The
-message model rules are checked by ``make model``, whose ten runs (five of
-the engine, five of the link) passed on the current RTL.
+message model rules are checked by ``make model``, whose eleven runs (five
+of the engine, six of the link) passed on the current RTL.
 
 Ordinary operation
 ------------------
@@ -552,8 +552,8 @@ tests are described in ``doc/link_verification.rst``, and they run in
        with the heard flag, the peer phase heard. AFC carries the peer phase.
        An end comes up only on a word that echoes its own phase.
      - peer ``bringup_stale_echo``, ``up_new_peer_phase``,
-       ``up_afc_wrong_echo``, ``init_new_phase_replaces``; model run
-       ``link_reset``, ``link_resets``
+       ``up_afc_wrong_echo``, ``init_new_phase_replaces``; model runs
+       ``link_reset``, ``link_resets``, ``link_reset_short_quiet``
    * - M-2
      - Both ends start again at phase 1 after a reset, so a word from before
        the reset can still echo the current phase (model case

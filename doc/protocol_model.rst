@@ -445,7 +445,15 @@ Control words carry the values of the step they are sent in.
   a lost one, and a frame with any bad or lost word is a frame in error, so
   a frame is never split in the model.
 - Link control. An end that is down restarts at any time (automatic restart).
-  A reset of either end may happen at any step, within a budget.
+  A reset of either end may happen at any step, within a budget, and returns
+  the end's phase number to 0 as the RTL does.
+- Quiet time. Two ghost flags stand for time. The first INIT of an Init phase
+  is marked, and the peer's words sent before that INIT has left the channel
+  (arrived, been lost or been dropped) are stale while the end is in its
+  quiet time. The end of the quiet time is a step of its own, enabled once the
+  marked INIT has left and no stale word is left in the channel towards the
+  end. This is what an ``INIT_TIMER`` within the specification's bound gives
+  the RTL.
 
 The checks are:
 
@@ -481,7 +489,8 @@ The checks are:
    * - Packets
      - 2 per sending end, 1 on the reset, two-way and bring-up runs
    * - Resets
-     - none, 1 on the reset and bring-up runs, 2 on ``link_resets``
+     - none, 1 on the bring-up run and both ``link_reset`` runs, 2 on
+       ``link_resets``
    * - Packet length
      - 1 or 2 frames, 1 on the two-way run
    * - Channel
@@ -507,6 +516,9 @@ The checks are:
    * - ``link_bringup``
      - one packet, one reset, no AFC refresh, and only the bring-up liveness
        is checked
+   * - ``link_reset_short_quiet``
+     - ``link_reset`` with a quiet time that ends once the first INIT has
+       left, as with an ``INIT_TIMER`` below its bound
 
 The bring-up run leaves out the refresh because a refresh that may fire at
 any time would bring up any peer that waits for an AFC, and hide the rules
@@ -515,8 +527,8 @@ that make bring-up converge on their own.
 Link model results
 ~~~~~~~~~~~~~~~~~~
 
-``make model`` on the development machine (8 hardware threads, shared with
-other jobs at a load of about 15 to 25):
+The link runs of ``make model`` with ``RUMUR='rumur --threads 2'``, so with
+the verifier on 2 of the development machine's 8 hardware threads:
 
 .. list-table::
    :header-rows: 1
@@ -526,24 +538,28 @@ other jobs at a load of about 15 to 25):
      - Time (s)
      - Result
    * - ``link_traffic``
-     - 1,050,437
-     - 36
+     - 1,123,259
+     - 26
      - pass
    * - ``link_reset``
-     - 404,109
-     - 13
+     - 419,679
+     - 9
      - pass
    * - ``link_resets``
-     - 1,445,122
-     - 59
+     - 957,492
+     - 26
      - pass
    * - ``link_two_way``
-     - 291,396
-     - 10
+     - 335,031
+     - 8
      - pass
    * - ``link_bringup``
-     - 418,193
-     - 10
+     - 462,495
+     - 8
+     - pass
+   * - ``link_reset_short_quiet``
+     - 600,612
+     - 14
      - pass
 
 A reset run with two packets per end reached about 7 million states and ran
@@ -556,7 +572,10 @@ What the link model leaves out
 - Time. No timer has a value, so the timer bounds, the 48-cycle replay start
   and the throughput targets are left to simulation. Because any timer may
   fire at any step, a single loss can already reach the replay limit, which
-  the model allows as a link down.
+  the model allows as a link down. The quiet time is modelled by what it must
+  achieve, so the ``INIT_TIMER`` bound itself (the peer's 39 cycles from an
+  INIT at its receive port to the last word it had taken before) rests on the
+  specification's reasoning and on simulation.
 - Words inside frames. A frame is one word, so stray runs, control words
   inside a frame, wrong lengths, symbol errors, the speculative write and its
   rewind all appear only as a frame in error. CRC escapes are not modelled.
@@ -569,30 +588,33 @@ What the link model leaves out
   by itself after going down.
 - Several events in one cycle. Each step is atomic, so the meetings listed in
   the specification's section on where requests meet are not covered.
-- More than two resets in a run, and phase numbers wider than one bit. The
-  model shows that one bit is enough when the phase is kept through a reset,
-  for the channel depth modelled.
+- More than two resets in a run, and phase numbers wider than one bit. With
+  the quiet time one bit is enough for the channel depth modelled.
 
 Link rules
 ~~~~~~~~~~
 
-1. Phase echo (not yet in the specification). Every entry to Init steps an
-   Init phase number. INIT carries the sender's phase and, with the heard
-   flag, the phase of the peer INIT it heard. AFC carries the phase of the
-   peer it heard. An end in Init goes up only on an INIT or AFC that echoes
-   its own current phase. In Init, an INIT with a new phase replaces the one
-   recorded and is answered by an INIT at once. In Up, an INIT without the
-   flag or with a phase other than the recorded one is a peer restart, and a
-   flagged INIT is answered with an AFC only when it echoes our phase. Reset
-   must leave the phase number as it was, because a phase that starts again
-   from its reset value repeats the last one and stale words echo it. The
-   heard flag alone can't tell the peer's answer to this Init phase from an
-   answer to an earlier one. Counting only a peer INIT that arrives after our
-   first INIT still accepts words the peer sent before it saw that INIT,
-   because they were already in the channel.
+1. Phase echo. Every entry to Init steps an Init phase number. INIT carries
+   the sender's phase and, with the heard flag, the phase of the peer INIT it
+   heard. AFC carries the phase of the peer it heard. An end in Init goes up
+   only on an INIT or AFC that echoes its own current phase. In Init, an INIT
+   with a new phase replaces the one recorded and is answered by an INIT at
+   once. In Up, an INIT without the flag or with a phase other than the
+   recorded one is a peer restart, and a flagged INIT is answered with an AFC
+   only when it echoes our phase. Reset returns the phase number to 0, so
+   after a reset of both ends the first phase repeats the last one and stale
+   words echo it (rule 9). The heard flag alone can't tell the peer's answer
+   to this Init phase from an answer to an earlier one. Counting only a peer
+   INIT that arrives after our first INIT still accepts words the peer sent
+   before it saw that INIT, because they were already in the channel.
 2. With the echo, counting only a peer INIT that arrives after our first INIT
-   is no longer needed by the model (``link_reset`` passes without it). It is
-   kept as a second guard.
+   is not needed while only one end is reset (``link_reset`` passes with no
+   wait at all). After a reset of both ends the wait is needed, and it must
+   last the quiet time (rule 9). With the quiet time the echo is in turn no
+   longer needed by the model, even with two resets (``link_resets`` passes
+   without it). It is kept because it still guards a reset of one end when
+   ``INIT_TIMER`` is set below its bound, which ``link_reset_short_quiet``
+   checks.
 3. An AFC that takes an end up is then checked as if received in Up, and its
    limit is the first of the session.
 4. A packet partly delivered at a link down is cut even if its last frame is
@@ -612,6 +634,11 @@ Link rules
    without the AFC that answers a duplicate, without the limit of one NAC per
    error episode, and without the NAC resend timer. Recovery then waits for
    the replay timer or the refresh, which only simulation can weigh.
+9. Quiet time. An end hears the peer only once its quiet time has ended,
+   after its first INIT of the phase has left the channel and every word that
+   the peer sent before then has arrived or been lost. After a reset of both
+   ends nothing in a word tells one from before the reset, and without the
+   quiet time an end hears a stale INIT that echoes its repeated phase.
 
 Link counterexamples
 ~~~~~~~~~~~~~~~~~~~~
@@ -628,25 +655,25 @@ bench that replay each case against the RTL are listed after the table.
      - Rule
      - Run
    * - Stale pairing after a restart (the specification as written)
-     - End 0 is reset during bring-up. Each end then goes up on a word that
-       the other sent before it saw the other's latest INIT. End 1 sees end
-       0's new INIT in Up, restarts, and goes up again the same way. End 0
+     - With a quiet time that ends once the first INIT has left, end 1 is
+       reset during bring-up. End 0 then goes up on end 1's AFC from before
+       the reset, and end 1 on end 0's flagged INIT from before it, each a
+       word that the other sent before it saw the other's latest INIT. End 0
        sends frame 0, reaches the replay limit and restarts. End 1's INIT
-       from its last Init phase arrives after end 0's first INIT and counts
-       as heard, and end 1's AFC for the old frame 0 takes end 0 up.
-       That AFC names a frame end 0 never sent (protocol error). When a
-       protocol error is taken as a link down, as the specification does,
-       the same pairing with two packets goes on to commit a new session's
-       frame as the second frame of an old packet (mixed packet).
+       from before that restart arrives after end 0's first INIT and counts
+       as heard, and end 1's AFC for the old frame 0 takes end 0 up. That
+       AFC names a frame end 0 never sent (protocol error).
      - 1
      - ``link_restart_stale_pairing``
    * - Phase repeated after a reset
      - End 1 is reset just after going up, and end 0 after sending frame 0.
-       Each restarts at phase 1, as before its reset. End 1 goes up again on
-       end 0's flagged INIT from before the reset and commits frame 0. End 0
-       then goes up on end 1's AFC for that frame, which echoes phase 1, and
-       it names a frame end 0 never sent in this session (protocol error).
-     - 1
+       Each restarts at phase 1, as before its reset, and ends its quiet time
+       as soon as its first INIT has left. End 1 goes up again on end 0's
+       flagged INIT from before the reset and commits frame 0. End 0 hears
+       end 1's INIT from before end 0's reset, then goes up on end 1's AFC
+       for that frame, which echoes phase 1, and it names a frame end 0 never
+       sent in this session (protocol error).
+     - 9
      - ``link_reset_phase_repeats``
    * - Peer restart not seen
      - End 0 is reset while end 1 is up with nothing to send. End 1 ignores
@@ -707,7 +734,7 @@ bench that replay each case against the RTL are listed after the table.
      - ``bringup_stale_echo``, ``init_new_phase_replaces``, ``up_new_peer_phase``,
        ``up_afc_wrong_echo``, ``init_phases``
    * - ``link_reset_phase_repeats``
-     - none, a known issue: the RTL resets the phase (README, Known issues)
+     - none yet
    * - ``link_peer_restart_unseen``
      - ``init_while_up``, ``reset_peer``
    * - ``link_bringup_lost_init``

@@ -33,9 +33,12 @@ link_resets_model     := link_protocol
 link_resets_edits     := NumPackets=1 ResetBudget=2
 link_bringup_model    := link_protocol
 link_bringup_edits    := NumPackets=1 REFRESH=false CHECK_DRAIN=false
+link_reset_short_quiet_model := link_protocol
+link_reset_short_quiet_edits := NumPackets=1 FIX_QUIET_TIME=false
 
 RUNS := tag_software tag_escalation tag_descriptors pipe_receive pipe_recovery \
-        link_traffic link_reset link_resets link_two_way link_bringup
+        link_traffic link_reset link_resets link_two_way link_bringup \
+        link_reset_short_quiet
 
 # COUNTEREXAMPLES (directed test, run, rule switched back)
 CEX := \
@@ -57,8 +60,8 @@ CEX := \
   tm_lu_reset_command_on_wire:pipe_recovery:SENT_AT=0 \
   tm_lu_reset_command_offered:pipe_recovery:SENT_AT=1 \
   tm_walk_join_mid_pass:pipe_recovery:FIX_JOIN_WALK=false \
-  link_restart_stale_pairing:link_reset:FIX_PHASE_ECHO=false \
-  link_reset_phase_repeats:link_resets:FIX_PHASE_KEPT=false \
+  link_restart_stale_pairing:link_reset_short_quiet:FIX_PHASE_ECHO=false \
+  link_reset_phase_repeats:link_resets:FIX_QUIET_TIME=false \
   link_peer_restart_unseen:link_reset:FIX_DOWN_ON_INIT=false \
   link_bringup_lost_init:link_bringup:FIX_AFC_ON_UP=false \
   link_first_credit_from_init:link_traffic:FIX_WAIT_FOR_AFC=false \

@@ -20,8 +20,8 @@ const
   CHECK_DRAIN: true;    -- every taken packet is delivered or discarded
 
   FIX_HEARD_AFTER_INIT: true;  -- only a peer INIT after our first one counts
+  FIX_QUIET_TIME: true;        -- and only once the quiet time after it ends
   FIX_PHASE_ECHO: true;        -- INIT and AFC echo the peer's Init phase
-  FIX_PHASE_KEPT: true;        -- reset leaves the Init phase number alone
   FIX_AFC_ON_UP: true;         -- AFC on going up and for a flagged INIT in Up
   FIX_WAIT_FOR_AFC: true;      -- no data frame before an AFC of the session
   FIX_DOWN_ON_INIT: true;      -- INIT without heard in Up takes the link down
@@ -66,6 +66,8 @@ type
     heard: boolean;
     phase: Phase;       -- INIT, sender's phase
     echo: Phase;        -- INIT and AFC, phase of the peer heard
+    opens: boolean;     -- ghost, first INIT of the sender's current phase
+    stale: boolean;     -- ghost, sent before that INIT of the receiver passed
   end;
 
   Channel: record
@@ -78,6 +80,8 @@ type
 
     -- bring-up
     init_sent: boolean;
+    quiet: boolean;       -- quiet time running
+    opened: boolean;      -- ghost, our first INIT of the phase has passed
     heard: boolean;
     init_pending: boolean;
     phase: Phase;
@@ -167,6 +171,41 @@ begin
   undefine channel[dest].word[channel[dest].count];
 end;
 
+-- QUIET TIME
+-- Two ghost flags stand for time. A word is stale when its receiver is in
+-- its quiet time and the word was sent before the receiver's first INIT of
+-- the phase left the channel (arrived, lost or dropped). The quiet time ends
+-- only once no stale word is left in the channel towards the end, which an
+-- INIT_TIMER within its bound gives the RTL.
+procedure ClearQuiet(e: Side);
+begin
+  ends[e].quiet := false;
+  ends[e].opened := false;
+  for i: ChannelIdx do
+    if i < channel[e].count then
+      channel[e].word[i].stale := false;
+    endif;
+    if i < channel[Peer(e)].count then
+      channel[Peer(e)].word[i].opens := false;
+    endif;
+  endfor;
+end;
+
+function NoStaleWord(e: Side): boolean;
+begin
+  return forall i: ChannelIdx do
+    i >= channel[e].count | !channel[e].word[i].stale
+  endforall;
+end;
+
+procedure TakeHead(dest: Side);
+begin
+  if channel[dest].word[0].opens then
+    ends[Peer(dest)].opened := true;
+  endif;
+  Pop(dest);
+end;
+
 -- DELIVERY CHECKS
 procedure PacketDone(e: Side; p: PacketId);
 begin
@@ -221,6 +260,7 @@ end;
 
 procedure ClearControl(e: Side);
 begin
+  ClearQuiet(e);
   ends[e].init_sent := false;
   ends[e].heard := false;
   undefine ends[e].peer_phase;
@@ -272,9 +312,7 @@ begin
   ends[e].rx_count := 0;
   ClearControl(e);
   ends[e].state := Down;
-  if !FIX_PHASE_KEPT then
-    ends[e].phase := 0;
-  endif;
+  ends[e].phase := 0;
 end;
 
 procedure StartSession(e: Side);
@@ -288,6 +326,13 @@ begin
   ends[e].expected := 0;
   ends[e].limit := BufferFrames - ends[e].rx_count;
   ends[e].init_sent := false;
+  ends[e].quiet := true;
+  ends[e].opened := false;
+  for i: ChannelIdx do
+    if i < channel[e].count then
+      channel[e].word[i].stale := true;
+    endif;
+  endfor;
   ends[e].heard := false;
   undefine ends[e].peer_phase;
   ends[e].init_pending := true;
@@ -458,7 +503,7 @@ begin
     return;
   endif;
 
-  if !ends[e].init_sent & FIX_HEARD_AFTER_INIT then
+  if ends[e].quiet & FIX_HEARD_AFTER_INIT then
     return;
   endif;
   if !ends[e].heard
@@ -515,6 +560,10 @@ end;
 startstate
 begin
   for e: Side do
+    undefine channel[e];
+    channel[e].count := 0;
+  endfor;
+  for e: Side do
     undefine ends[e];
     ends[e].state := Down;
     ends[e].table_count := 0;
@@ -529,8 +578,6 @@ begin
     ClearControl(e);
     StartSession(e);
 
-    undefine channel[e];
-    channel[e].count := 0;
     taken[e] := 0;
     for p: PacketId do
       delivered[e][p] := false;
@@ -632,8 +679,11 @@ ruleset e: Side do
   var slot: Slot;
   begin
     undefine w;
+    w.opens := false;
+    w.stale := ends[Peer(e)].quiet & !ends[Peer(e)].opened;
     if ends[e].init_pending then
       w.kind := WordInit;
+      w.opens := !ends[e].init_sent;
       w.heard := ends[e].heard;
       if FIX_PHASE_ECHO then
         w.phase := ends[e].phase;
@@ -725,6 +775,14 @@ endruleset;
 
 -- LINK CONTROL
 ruleset e: Side do
+  rule "quiet time ends"
+    ends[e].state = Init & ends[e].quiet & ends[e].init_sent
+    & (!FIX_QUIET_TIME | (ends[e].opened & NoStaleWord(e)))
+  ==>
+  begin
+    ClearQuiet(e);
+  endrule;
+
   rule "restart"
     ends[e].state = Down
   ==>
@@ -752,7 +810,7 @@ ruleset e: Side do
   var w: Word;
   begin
     w := channel[e].word[0];
-    Pop(e);
+    TakeHead(e);
     Receive(e, w);
   endrule;
 
@@ -760,7 +818,7 @@ ruleset e: Side do
     channel[e].count > 0
   ==>
   begin
-    Pop(e);
+    TakeHead(e);
   endrule;
 
   rule "frame arrives in error"
@@ -770,7 +828,7 @@ ruleset e: Side do
   begin
     undefine w;
     w.kind := WordBadFrame;
-    Pop(e);
+    TakeHead(e);
     Receive(e, w);
   endrule;
 endruleset;

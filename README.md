@@ -340,7 +340,7 @@ each end are known on every cycle after reset.
 | Check | Result | Target of make |
 | --- | --- | --- |
 | Proofs at the small size | commit order and credit proved unbounded by k-induction, replay buffer ownership bounded at 20 cycles | `make formal` |
-| Murphi model | five runs of up to 1.4 million states pass, and ten counterexample runs fail with their rule switched off | `make model` |
+| Murphi model | six runs of up to 1.1 million states pass, and ten counterexample runs fail with their rule switched off | `make model` |
 | Coverage of `rtl/link` | 100% of lines (607 of 607) and of branches (468 of 468), 55 of 55 cover points | `make coverage` |
 | Mutants m037 to m066 | 30 drawn (15 control, 15 data), 29 killed, m041 proved equivalent and waived | `make mutants-link` |
 | Scripted-peer, pair and unit benches | 28 pair, 73 scripted-peer and 39 unit-bench lines pass in Verilator and again in the simulator (280 runs) | `make link-test` |
