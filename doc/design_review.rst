@@ -11,8 +11,8 @@ and the test, proof or run that covers it. The tests are described in
 Every test named in the tables passed in one run in the simulator on the
 current RTL, with the seeds of its test list, and every proof named passed in
 one ``make formal`` run. The figures in parentheses come from that run. The
-message model rules are checked by ``make model``, whose ten runs (five of
-the engine, five of the link) passed on the current RTL.
+message model rules are checked by ``make model``, whose eleven runs (five
+of the engine, six of the link) passed on the current RTL.
 
 Ordinary operation
 ------------------
@@ -552,16 +552,19 @@ tests are described in ``doc/link_verification.rst``, and they run in
        with the heard flag, the peer phase heard. AFC carries the peer phase.
        An end comes up only on a word that echoes its own phase.
      - peer ``bringup_stale_echo``, ``up_new_peer_phase``,
-       ``up_afc_wrong_echo``, ``init_new_phase_replaces``; model run
-       ``link_reset``, ``link_resets``
+       ``up_afc_wrong_echo``, ``init_new_phase_replaces``; model runs
+       ``link_reset``, ``link_resets``, ``link_reset_short_quiet``
    * - M-2
      - Both ends start again at phase 1 after a reset, so a word from before
        the reset can still echo the current phase (model case
        ``link_reset_phase_repeats``).
      - moderate
-     - None. Control state is reset, so the phase restarts at 0. Listed as a
-       known issue.
-     - none
+     - Control state stays reset, so time must tell old words from new. A
+       peer INIT is heard only after a quiet time of ``INIT_TIMER`` cycles
+       from the first INIT of the phase, and ``INIT_TIMER`` has a lower bound
+       that lets every word the peer sent before it took in that INIT arrive
+       first.
+     - model run ``link_resets``
    * - LT-1
      - The first INIT of a phase counted as sent when the sender took it,
        while the PHY still held it, so a stale peer INIT brought the link up.
