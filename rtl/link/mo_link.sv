@@ -28,6 +28,10 @@ module mo_link
     output logic                 up_rx_valid_o,
     input  logic                 up_rx_ready_i,
 
+    // Upper side run
+    output logic up_run_o,
+    input  logic up_run_i,
+
     // PHY transmit
     output logic [WordWidth-1:0] phy_tx_data_o,
     output logic                 phy_tx_ctrl_o,
@@ -114,6 +118,25 @@ module mo_link
   credit_t                         receive_free_charge;
   credit_t                         credit_limit;
   logic                            credit_rise;
+
+  // UPPER SIDE RUN
+  // Either block may be reset alone. The upper side offers and takes no beat
+  // in reset and in the cycle after it, so its run output is sampled here and
+  // acted on a cycle late.
+  logic                            run_out_q;
+  logic                            up_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_out_q <= 1'b0;
+      up_run_q  <= 1'b0;
+    end else begin
+      run_out_q <= 1'b1;
+      up_run_q  <= up_run_i;
+    end
+  end
+
+  assign up_run_o = run_out_q;
 
   // An INIT counts as sent once the PHY has taken it.
   assign init_accepted = phy_tx_valid_o && phy_tx_ready_i && phy_tx_ctrl_o
@@ -236,6 +259,7 @@ module mo_link
       .max_payload_i(cfg.max_payload),
       .link_up_i    (state == LinkUp),
       .flush_i      (link_down),
+      .run_i        (up_run_q),
       .up_data_i    (up_tx_data_i),
       .up_keep_i    (up_tx_keep_i),
       .up_last_i    (up_tx_last_i),
@@ -360,6 +384,7 @@ module mo_link
       .rst_ni        (rst_ni),
       .session_i     (session_start),
       .flush_i       (link_down),
+      .run_i         (up_run_q),
       .commit_valid_i(commit_valid),
       .commit_bytes_i(commit_bytes),
       .commit_first_i(commit_first),
@@ -400,18 +425,25 @@ module mo_link
       phy_tx_ctrl_o
   ));
 
+  // A beat may be withdrawn once the upper side is in reset.
   up_rx_hold_a :
-  assert property (up_rx_valid_o && !up_rx_ready_i |=> up_rx_valid_o && $stable(
+  assert property (up_rx_valid_o && !up_rx_ready_i |=> !up_run_q || (up_rx_valid_o && $stable(
       up_rx_data_o
   ) && $stable(
       up_rx_keep_o
   ) && $stable(
       up_rx_last_o
-  ));
+  )));
 
   // A descriptor offered at link down fits in the table
   discard_bound_a :
   assert property (link_down |-> 32'(table_count) + 32'(push_valid) <= Cfg.TableDepth);
+
+  // Upper side run
+  run_out_a :
+  assert property (##1 up_run_o);
+  run_no_transfer_a :
+  assert property (!up_run_q |-> !up_tx_ready_o && !up_rx_valid_o);
 
   // CREDIT holds in Down
   credit_kept_a :

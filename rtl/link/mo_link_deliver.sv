@@ -10,6 +10,7 @@ module mo_link_deliver
     input logic rst_ni,
     input logic session_i,
     input logic flush_i,
+    input logic run_i,  // upper side out of reset
 
     // Committed frames
     input logic                   commit_valid_i,
@@ -63,6 +64,8 @@ module mo_link_deliver
     logic                 frame_end;  // final word of its frame
     slot_t                slot;
     logic                 open;       // its packet has no last frame committed yet
+    logic                 start;      // first word of a first frame
+    logic                 drop;       // leaves without being offered
   } beat_t;
 
   function automatic slot_t slot_after(input slot_t slot);
@@ -81,9 +84,16 @@ module mo_link_deliver
   logic close_all;  // a packet's last frame is committed
   logic drop_open;  // the flush drops frames of a packet left open
   logic cut;
+  logic stop;  // the upper side was reset inside a packet
+  logic reader_stop;  // ... and the reader has not passed its end
+  logic first_cut;  // a first frame arrives inside a packet
+  logic hold;  // the reader takes no step this cycle
+  logic ended;  // open slots already read leave the packet
 
   assign close_all = commit_valid_i && commit_last_i;
   assign drop_open = flush_i && (tail_frames_i != '0);
+  assign hold = flush_i || stop;
+  assign ended = reader_stop || first_cut;
 
   // FRAME RING
   // Every committed frame holds a slot until its charge is freed. The reader
@@ -96,6 +106,7 @@ module mo_link_deliver
   logic         [Slots-1:0] slot_open_q;
   logic         [Slots-1:0] slot_dropped_q;
   logic         [Slots-1:0] slot_done_q;
+  logic         [Slots-1:0] slot_started_q;  // reached by the reader since its commit
 
   slot_t                    wr_slot_q;
   slot_t                    rd_slot_q;
@@ -109,6 +120,9 @@ module mo_link_deliver
   logic                     done_set;
   slot_t                    done_slot;
   logic                     skip_mark;
+  logic                     quiet_mark;
+  logic                     abandon;  // the reader leaves its frame unfinished
+  slot_t                    abandon_slot;
 
   assign commit_words = frame_words_t'(commit_bytes_i[BytesWidth-1:3])
                         + frame_words_t'(commit_bytes_i[2:0] != '0);
@@ -155,9 +169,16 @@ module mo_link_deliver
       slot_open_q    <= '0;
       slot_dropped_q <= '0;
       slot_done_q    <= '0;
+      slot_started_q <= '0;
     end else begin
       if (close_all) begin
         slot_open_q <= '0;
+      end
+
+      // A packet ended inside delivery keeps the slots it has read out of
+      // the flush, because their beats may still be on their way out.
+      if (ended) begin
+        slot_open_q <= slot_open_q & ~slot_started_q;
       end
       if (drop_open) begin
         slot_dropped_q <= slot_dropped_q | slot_open_q;
@@ -169,6 +190,15 @@ module mo_link_deliver
       if (done_set) begin
         slot_done_q[done_slot] <= 1'b1;
       end
+      if (abandon) begin
+        slot_done_q[abandon_slot] <= 1'b1;
+      end
+      if (quiet_mark) begin
+        slot_done_q[rd_slot_q] <= 1'b1;
+      end
+      if (reader_take) begin
+        slot_started_q[rd_slot_q] <= 1'b1;
+      end
       if (free_pop) begin
         slot_open_q[hd_slot_q] <= 1'b0;
       end
@@ -178,6 +208,7 @@ module mo_link_deliver
         slot_open_q[wr_slot_q]    <= !commit_last_i;
         slot_dropped_q[wr_slot_q] <= 1'b0;
         slot_done_q[wr_slot_q]    <= 1'b0;
+        slot_started_q[wr_slot_q] <= 1'b0;
       end
     end
   end
@@ -230,6 +261,7 @@ module mo_link_deliver
   logic         [2:0] cur_tail_bytes_q;
   logic               cur_open_q;
   logic               in_packet_q;  // last frame started was not a packet's last
+  logic               skip_rest_q;  // frames left of a packet ended upstream
   buf_addr_t          issue_addr;
   buf_addr_t          issue_addr_next;
   frame_words_t       issue_left;
@@ -240,18 +272,27 @@ module mo_link_deliver
 
   // The output buffer holds three beats, so reads run at full rate without
   // looking at the upper ready.
-  assign room = !flush_i && !zero_pending_q && (out_count_q + out_count_t'(inflight_q) < OutFull);
+  assign room = !hold && !zero_pending_q && (out_count_q + out_count_t'(inflight_q) < OutFull);
   assign cur_busy = (cur_left_q != '0);
   assign have_next = (unread_q != '0);
 
   // A frame that would open a packet without the first flag is skipped.
-  assign next_skip = !flush_i && !cur_busy && have_next
+  assign next_skip = !hold && !cur_busy && have_next
                      && (slot_dropped_q[rd_slot_q] || (!in_packet_q && !slot_first_q[rd_slot_q]));
-  assign next_start = !cur_busy && have_next && !next_skip && room;
+
+  // A first frame inside a packet means the packet lost its last frame at the
+  // peer. The packet is ended by a cut beat before the frame starts its own.
+  assign first_cut = !hold && !cur_busy && have_next && in_packet_q && !zero_pending_q
+                     && slot_first_q[rd_slot_q] && !slot_dropped_q[rd_slot_q];
+
+  assign next_start = !cur_busy && have_next && !next_skip && !first_cut && room;
   assign issue_cur = cur_busy && room;
   assign issue = issue_cur || next_start;
   assign reader_take = next_skip || next_start;
-  assign skip_mark = next_skip && !slot_dropped_q[rd_slot_q];
+  assign skip_mark = next_skip && !slot_dropped_q[rd_slot_q] && !skip_rest_q;
+  assign quiet_mark = next_skip && !slot_dropped_q[rd_slot_q] && skip_rest_q;
+  assign abandon = reader_stop && cur_busy;
+  assign abandon_slot = cur_slot_q;
 
   assign issue_addr = cur_busy ? cur_addr_q : slot_addr_q[rd_slot_q];
   assign issue_addr_next = (issue_addr == LastAddr) ? '0 : issue_addr + 1'b1;
@@ -267,6 +308,7 @@ module mo_link_deliver
     issue_beat.frame_end = issue_end;
     issue_beat.slot = cur_busy ? cur_slot_q : rd_slot_q;
     issue_beat.open = (cur_busy ? cur_open_q : slot_open_q[rd_slot_q]) && !close_all;
+    issue_beat.start = !cur_busy && slot_first_q[rd_slot_q];
   end
 
   assign buf_rd_o = issue;
@@ -281,13 +323,14 @@ module mo_link_deliver
       cur_tail_bytes_q <= '0;
       cur_open_q       <= 1'b0;
       in_packet_q      <= 1'b0;
+      skip_rest_q      <= 1'b0;
       inflight_q       <= 1'b0;
       inflight_beat_q  <= '0;
     end else begin
       inflight_q <= issue;
       if (issue) begin
         inflight_beat_q <= issue_beat;
-      end else if (close_all) begin
+      end else if (close_all || ended) begin
         inflight_beat_q.open <= 1'b0;
       end
 
@@ -311,23 +354,68 @@ module mo_link_deliver
         cur_open_q  <= 1'b0;
         in_packet_q <= 1'b0;
       end
+
+      // A packet ended upstream is read no further, and the frames it has
+      // left are skipped up to its last frame or the next first frame.
+      if (reader_stop) begin
+        cur_left_q  <= '0;
+        cur_open_q  <= 1'b0;
+        in_packet_q <= 1'b0;
+        skip_rest_q <= in_packet_q;
+      end else if (next_start || (next_skip && slot_last_q[rd_slot_q])) begin
+        skip_rest_q <= 1'b0;
+      end
+
+      if (first_cut) begin
+        cur_open_q  <= 1'b0;
+        in_packet_q <= 1'b0;
+      end
     end
   end
 
   // OUTPUT BUFFER
-  beat_t      out_q                                          [OutDepth];
-  beat_t      out_d                                          [OutDepth];
+  beat_t out_q[OutDepth];
+  beat_t out_d[OutDepth];
   out_count_t out_count_d;
   out_count_t kept_count;
-  logic       up_open_q;  // a packet is in progress upstream
-  logic       pop;
-  logic       push_data;
-  logic       push_zero;
-  logic       zero_needed;
+  logic up_open_q;  // a packet is in progress upstream
+  logic pop;
+  logic push_data;
+  logic push_zero;
+  logic zero_needed;
+  logic up_pop;
+  logic sink;  // a withdrawn beat leaves the head
+  logic [OutDepth-1:0] mark;  // beats of the packet ended upstream
+  logic mark_inflight;
+  logic tail_open;  // the ended packet has no last beat on its way out
 
-  assign pop = (out_count_q != '0) && up_ready_i;
+  assign up_valid_o = (out_count_q != '0) && !out_q[0].drop && run_i;
+  assign up_pop = up_valid_o && up_ready_i;
+  assign sink = (out_count_q != '0) && out_q[0].drop;
+  assign pop = up_pop || sink;
   assign push_data = inflight_q && !(cut && inflight_beat_q.open);
-  assign push_zero = zero_pending_q && !inflight_q && (out_count_q != OutFull);
+  assign push_zero = zero_pending_q && !inflight_q && (out_count_q != OutFull) && !reader_stop;
+
+  // UPPER SIDE IN RESET
+  // The beats of the open packet, up to its last beat, are marked and leave
+  // one per cycle unseen. If its last beat is not among them, the reader
+  // drops the rest of the packet too.
+  assign stop = !run_i && up_open_q;
+
+  always_comb begin
+    logic marking;
+    marking = stop;
+    for (int unsigned i = 0; i < OutDepth; i++) begin
+      mark[i] = marking && (out_count_q > out_count_t'(i));
+      if (mark[i] && out_q[i].last) begin
+        marking = 1'b0;
+      end
+    end
+    mark_inflight = marking;
+  end
+
+  assign tail_open = mark_inflight && !(inflight_q && inflight_beat_q.last);
+  assign reader_stop = tail_open;
 
   // A packet is cut only where the reader is inside it. The beat on offer is
   // kept, and later beats of the packet are removed.
@@ -346,15 +434,24 @@ module mo_link_deliver
     end
   end
 
-  assign zero_needed = cut && ((out_count_q != '0) ? out_q[0].open : up_open_q);
+  assign zero_needed = cut && !stop && ((out_count_q != '0) ? out_q[0].open : up_open_q);
 
   always_comb begin
     out_d = out_q;
     out_count_d = kept_count;
 
+    for (int unsigned i = 0; i < OutDepth; i++) begin
+      if (mark[i]) begin
+        out_d[i].drop = 1'b1;
+        out_d[i].open = 1'b0;
+      end
+    end
+
     // The kept beat of a cut packet frees nothing, because its frame is dropped.
+    // It leaves the open packet, so a later flush adds no second cut beat.
     if (cut && out_q[0].open) begin
       out_d[0].frame_end = 1'b0;
+      out_d[0].open      = 1'b0;
     end
 
     if (pop) begin
@@ -367,6 +464,7 @@ module mo_link_deliver
     if (push_data) begin
       out_d[out_count_d] = inflight_beat_q;
       out_d[out_count_d].data = buf_rd_data_i;
+      out_d[out_count_d].drop = mark_inflight;
       out_count_d = out_count_d + 1'b1;
     end else if (push_zero) begin
       out_d[out_count_d] = '0;
@@ -374,7 +472,7 @@ module mo_link_deliver
       out_count_d = out_count_d + 1'b1;
     end
 
-    if (close_all) begin
+    if (close_all || ended) begin
       for (int unsigned i = 0; i < OutDepth; i++) begin
         out_d[i].open = 1'b0;
       end
@@ -392,24 +490,25 @@ module mo_link_deliver
     end else begin
       out_count_q <= out_count_d;
       out_q       <= out_d;
-      if (pop) begin
+      if (up_pop) begin
         up_open_q <= !out_q[0].last;
+      end else if (stop) begin
+        up_open_q <= 1'b0;
       end
-      if (zero_needed) begin
+      if (zero_needed || first_cut) begin
         zero_pending_q <= 1'b1;
-      end else if (push_zero) begin
+      end else if (push_zero || reader_stop) begin
         zero_pending_q <= 1'b0;
       end
     end
   end
 
-  assign up_valid_o = (out_count_q != '0);
-  assign up_data_o  = out_q[0].data;
-  assign up_keep_o  = out_q[0].keep;
-  assign up_last_o  = out_q[0].last;
+  assign up_data_o = out_q[0].data;
+  assign up_keep_o = out_q[0].keep;
+  assign up_last_o = out_q[0].last;
 
-  assign done_set   = pop && out_q[0].frame_end;
-  assign done_slot  = out_q[0].slot;
+  assign done_set  = pop && out_q[0].frame_end;
+  assign done_slot = out_q[0].slot;
 
   // FREEING
   logic    free_valid_q;
@@ -488,9 +587,20 @@ module mo_link_deliver
   assign credit_rise_o  = rise_q;
 
   // EVENTS
+  logic packet_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_end_q <= 1'b0;
+    end else begin
+      packet_end_q <= stop || first_cut;
+    end
+  end
+
   always_comb begin
-    events_o                 = '0;
-    events_o.rx_discard_tail = discard_q;
+    events_o                   = '0;
+    events_o.rx_discard_tail   = discard_q;
+    events_o.rx_discard_packet = packet_end_q;
   end
 
   // ASSERTIONS
@@ -532,17 +642,46 @@ module mo_link_deliver
   free_only_started_a :
   assert property (free_pop |-> started_q != '0);
 
+  // A beat on offer is held until taken, unless the upper side is in reset.
   up_stable_a :
-  assert property (up_valid_o && !up_ready_i |=> up_valid_o && $stable(
+  assert property (up_valid_o && !up_ready_i |=> !run_i || (up_valid_o && $stable(
       up_data_o
   ) && $stable(
       up_keep_o
   ) && $stable(
       up_last_o
-  ));
+  )));
 
   zero_beat_once_a :
   assert property (push_zero |-> !push_data);
+
+  // Packets upstream
+  packet_starts_on_first_a :
+  assert property (up_valid_o |-> out_q[0].start == !up_open_q);
+  cut_beat_ends_packet_a :
+  assert property (up_valid_o && up_keep_o == '0 |-> up_last_o && up_open_q);
+
+  // Upper side in reset
+  run_withdraw_a :
+  assert property (!run_i |-> !up_valid_o);
+  run_ends_packet_a :
+  assert property (!run_i |=> !up_open_q);
+  run_counted_a :
+  assert property (stop |=> events_o.rx_discard_packet);
+  run_reader_stops_a :
+  assert property (reader_stop |=> !cur_busy && !in_packet_q && !zero_pending_q);
+  run_marks_prefix_a :
+  assert property (out_count_q >= out_count_t'(2) && out_q[1].drop |-> out_q[0].drop && !out_q[0].last);
+  run_drop_not_open_a :
+  assert property (out_count_q != '0 && out_q[0].drop |-> !out_q[0].open);
+  skip_rest_outside_packet_a :
+  assert property (skip_rest_q |-> !in_packet_q);
+
+  // First frame inside a packet
+  first_cut_counted_a :
+  assert property (first_cut |=> events_o.rx_discard_packet && zero_pending_q && !in_packet_q);
+  first_cut_alone_a :
+  assert property (first_cut |-> !stop && !flush_i);
 `endif
 
 endmodule

@@ -10,8 +10,9 @@ module mo_link_framer
 
     // Settings and link state
     input bytes_t max_payload_i,
-    input logic   link_up_i,
-    input logic   flush_i,
+    input logic link_up_i,
+    input logic flush_i,
+    input logic run_i,  // upper side out of reset
 
     // Upper transmit stream
     input  logic [WordWidth-1:0] up_data_i,
@@ -74,6 +75,8 @@ module mo_link_framer
   logic               write;
   logic               close;
   logic               push_done;
+  logic               end_packet;
+  logic               rewind;
   logic         [3:0] last_bytes;
   logic         [3:0] beat_bytes;
   logic         [7:0] byte_mask;
@@ -90,7 +93,9 @@ module mo_link_framer
 
   // A cut packet is drained at full rate with nothing written, whatever the buffer holds.
   always_comb begin
-    if (discard_q) begin
+    if (!run_i) begin
+      up_ready_o = 1'b0;
+    end else if (discard_q) begin
       up_ready_o = 1'b1;
     end else begin
       up_ready_o = !full && !table_blocked && !push_blocked && (in_packet_q || link_up_i);
@@ -101,6 +106,12 @@ module mo_link_framer
   assign write = accept && !discard_q && !flush_i;
   assign close = up_last_i || (frame_words_q == close_index_q);
   assign push_done = push_valid_q && push_ready_i;
+
+  // PACKET ENDED UPSTREAM
+  // The upper side was reset inside a packet. Its open frame is taken back
+  // from the replay buffer, and frames already closed go out as usual.
+  assign end_packet = !run_i && in_packet_q;
+  assign rewind = end_packet && (frame_words_q != '0);
 
   // LAST BEAT LENGTH
   // A keep of zero on a last beat carries eight bytes.
@@ -131,7 +142,8 @@ module mo_link_framer
   assign buf_wr_addr_o = wr_ptr_q;
 
   // WORDS IN USE
-  assign used_add = used_q + used_t'(write);
+  // A rewind takes no beat, so it never meets a write.
+  assign used_add = rewind ? used_q - used_t'(frame_words_q) : used_q + used_t'(write);
   assign used_sub = free_valid_i ? used_t'(free_words_i) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,6 +156,8 @@ module mo_link_framer
     end else begin
       if (write) begin
         wr_ptr_q <= (wr_ptr_q == LastAddr) ? '0 : wr_ptr_q + 1'b1;
+      end else if (rewind) begin
+        wr_ptr_q <= frame_addr_q;
       end
       used_q <= used_add - used_sub;
     end
@@ -178,11 +192,18 @@ module mo_link_framer
       if (accept) begin
         in_packet_q <= !up_last_i;
       end
+      if (!run_i) begin
+        in_packet_q <= 1'b0;
+      end
       if (flush_i) begin
         frame_words_q <= '0;
         frame_addr_q  <= '0;
         frame_first_q <= 1'b1;
-        discard_q     <= in_packet_q && !(accept && up_last_i);
+        discard_q     <= in_packet_q && run_i && !(accept && up_last_i);
+      end else if (end_packet) begin
+        frame_words_q <= '0;
+        frame_first_q <= 1'b1;
+        discard_q     <= 1'b0;
       end else if (discard_q) begin
         if (accept && up_last_i) begin
           discard_q <= 1'b0;
@@ -233,6 +254,8 @@ module mo_link_framer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       discard_event_q <= 1'b0;
+    end else if (!run_i) begin
+      discard_event_q <= in_packet_q && !discard_q;
     end else begin
       discard_event_q <= flush_i && in_packet_q && !discard_q;
     end
@@ -284,6 +307,22 @@ module mo_link_framer
   assert property (write && !close |-> bytes_t'({frame_words_q + 1'b1, 3'b000}) < max_payload_i);
   no_write_when_down_a :
   assert property (write |-> link_up_i || in_packet_q);
+
+  // Upper side in reset
+  run_no_beat_a :
+  assert property (!run_i |-> !up_ready_o && !write);
+  run_ends_packet_a :
+  assert property (!run_i |=> !in_packet_q && !discard_q && frame_words_q == '0 && frame_first_q);
+  run_rewind_a :
+  assert property (rewind && !flush_i |=> wr_ptr_q == $past(frame_addr_q));
+  run_words_freed_a :
+  assert property (end_packet && !flush_i |=> used_q == $past(
+      used_q - used_t'(frame_words_q) - used_sub
+  ));
+  run_counted_a :
+  assert property (end_packet && !discard_q |=> events_o.tx_discard_packet);
+  run_open_frame_a :
+  assert property (rewind |-> used_t'(frame_words_q) <= used_q);
 `endif
 
 endmodule

@@ -243,9 +243,10 @@ package mo_link_pkg;
     logic       afc_received;
     logic       protocol_error;
     logic [6:0] tx_discard_frames;  // frame table emptied at link down
-    logic       tx_discard_packet;  // upper packet cut at link down
+    logic       tx_discard_packet;  // upper packet cut or ended upstream
     logic       rx_discard_frame;   // receiver, frame dropped
     logic       rx_discard_tail;    // delivery, committed frame dropped
+    logic       rx_discard_packet;  // delivery, upper packet ended early
     logic       link_init;
     logic       link_up;
     logic       link_down;

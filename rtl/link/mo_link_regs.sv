@@ -330,7 +330,8 @@ module mo_link_regs
       events_q <= events_i;
       tx_discards_q <= IncrementWidth'(events_i.tx_discard_frames) +
           IncrementWidth'(events_i.tx_discard_packet);
-      rx_discards_q <= 2'(events_i.rx_discard_frame) + 2'(events_i.rx_discard_tail);
+      rx_discards_q <= 2'(events_i.rx_discard_frame) + 2'(events_i.rx_discard_tail)
+          + 2'(events_i.rx_discard_packet);
     end
   end
 
