@@ -150,6 +150,7 @@ module mo_link_fv_replay
       .max_payload_i(cfg_i.max_payload),
       .link_up_i    (state == LinkUp),
       .flush_i      (link_down),
+      .run_i        (1'b1),
       .up_data_i    ('0),
       .up_keep_i    (up_keep_i),
       .up_last_i    (up_last_i),

@@ -25,6 +25,9 @@ module mo_link
     output logic                 up_rx_valid_o,
     input  logic                 up_rx_ready_i,
 
+    output logic up_run_o,
+    input  logic up_run_i,
+
     output logic [WordWidth-1:0] phy_tx_data_o,
     output logic                 phy_tx_ctrl_o,
     output logic                 phy_tx_valid_o,
@@ -59,6 +62,8 @@ module mo_link
       .up_rx_last_o  (up_rx_last_o),
       .up_rx_valid_o (up_rx_valid_o),
       .up_rx_ready_i (up_rx_ready_i),
+      .up_run_o      (up_run_o),
+      .up_run_i      (up_run_i),
       .phy_tx_data_o (phy_tx_data_o),
       .phy_tx_ctrl_o (phy_tx_ctrl_o),
       .phy_tx_valid_o(phy_tx_valid_o),
@@ -70,7 +75,7 @@ module mo_link
   );
 
   // CONTROL OUTPUTS
-  localparam int unsigned NumControls = 11;
+  localparam int unsigned NumControls = 12;
 
   logic [NumControls-1:0] controls;
 
@@ -83,6 +88,7 @@ module mo_link
     up_tx_ready_o,
     up_rx_valid_o,
     up_rx_last_o,
+    up_run_o,
     phy_tx_valid_o,
     phy_tx_ctrl_o,
     irq_o

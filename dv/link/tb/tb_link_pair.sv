@@ -90,6 +90,8 @@ module tb_link_pair;
         .up_rx_last_o  (up_rx_last[e]),
         .up_rx_valid_o (up_rx_valid[e]),
         .up_rx_ready_i (up_rx_ready[e]),
+        .up_run_o      (),
+        .up_run_i      (1'b1),
         .phy_tx_data_o (phy_tx_data[e]),
         .phy_tx_ctrl_o (phy_tx_ctrl[e]),
         .phy_tx_valid_o(phy_tx_valid[e]),

@@ -41,6 +41,8 @@ module tb_link_peer;
       .up_rx_last_o(up_rx_last),
       .up_rx_valid_o(up_rx_valid),
       .up_rx_ready_i(up_rx_ready),
+      .up_run_o(),
+      .up_run_i(1'b1),
       .phy_tx_data_o(phy_tx_data),
       .phy_tx_ctrl_o(phy_tx_ctrl),
       .phy_tx_valid_o(phy_tx_valid),

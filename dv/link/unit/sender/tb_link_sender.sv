@@ -109,6 +109,7 @@ module tb_link_sender;
       .max_payload_i(cfg.max_payload),
       .link_up_i    (state == LinkUp),
       .flush_i      (flush),
+      .run_i        (1'b1),
       .up_data_i    (up_data),
       .up_keep_i    (up_keep),
       .up_last_i    (up_last),
