@@ -38,11 +38,13 @@ module tb_link_framer;
   int stall_max = 0;
   int free_delay_max = 30;
   int link_low_permil = 2;  // link_up low stretches without a flush
+  bit free_hold = 1'b0;  // the table frees nothing
 
   // DUT PORTS
   logic link_up;
   logic link_hold_low = 1'b0;
   logic flush = 1'b0;
+  logic run = 1'b1;  // upper side out of reset
   logic [WordWidth-1:0] up_data = '0;
   logic [KeepWidth-1:0] up_keep = '0;
   logic up_last = 1'b0;
@@ -69,6 +71,7 @@ module tb_link_framer;
       .max_payload_i(bytes_t'(max_payload)),
       .link_up_i    (link_up),
       .flush_i      (flush),
+      .run_i        (run),
       .up_data_i    (up_data),
       .up_keep_i    (up_keep),
       .up_last_i    (up_last),
@@ -120,13 +123,17 @@ module tb_link_framer;
     else up_keep <= 8'((1 << count) - 1);
   endtask
 
+  // An upper side in reset offers nothing and gives up a packet it has begun.
   always @(posedge clk) begin
     if (rst_n) begin
       if (up_valid && up_ready) begin
         drv_pos += 8;
         if (up_last) drv_pkt = null;
       end
-      if (!up_valid || up_ready) begin
+      if (!run) begin
+        up_valid <= 1'b0;
+        if (drv_pkt != null && drv_pos != 0) drv_pkt = null;
+      end else if (!up_valid || up_ready) begin
         if (drv_pkt == null && to_send.size() != 0) begin
           drv_pkt = to_send.pop_front();
           drv_pos = 0;
@@ -181,6 +188,8 @@ module tb_link_framer;
     bit first;
     bit last;
     int end_word;  // count of words written once the frame is whole
+    int start_word;  // count of words written before its first word
+    int packet;
     logic [63:0] words[$];
     int due;
   } frame_t;
@@ -201,6 +210,9 @@ module tb_link_framer;
   bit draining = 1'b0;
   int packets_taken = 0;
   int packets_cut = 0;
+  int packets_ended = 0;  // ended by the upper side's reset
+  int ended_open_words = 0;  // words taken back from the open frames
+  int ended_at_boundary = 0;  // ended with an empty open frame
   int frames_taken = 0;
   int frames_freed = 0;
   int frames_dropped = 0;
@@ -236,10 +248,39 @@ module tb_link_framer;
       f.last = (offset + f.bytes == length);
       f.addr = (wr_ptr + offset / 8) % BufWords;
       f.end_word = words_written + (offset + f.bytes + 7) / 8;
+      f.start_word = words_written + offset / 8;
+      f.packet = packets_taken;
       for (int w = 0; w < (f.bytes + 7) / 8; w++) f.words.push_back(packed_words[offset/8+w]);
       frames_due.push_back(f);
     end
     wr_ptr = (wr_ptr + words) % BufWords;
+  endfunction
+
+  // The upper side was reset inside a packet. Its closed frames stay due, the
+  // words of its open frame are given back, and the next packet is written
+  // where the open frame began.
+  function automatic void end_packet();
+    frame_t open_frame;
+    bit found = 1'b0;
+    while (frames_due.size() != 0 && frames_due[$].packet == packets_taken - 1
+           && frames_due[$].end_word > words_written) begin
+      open_frame = frames_due.pop_back();
+      found = 1'b1;
+    end
+    if (!found) begin
+      fail("packet open with every frame closed");
+      return;
+    end
+    if (words_written > open_frame.start_word) begin
+      used -= words_written - open_frame.start_word;
+      ended_open_words += words_written - open_frame.start_word;
+    end else begin
+      ended_at_boundary++;
+    end
+    wr_ptr = open_frame.addr;
+    writes_due.delete();
+    discard_events++;
+    packets_ended++;
   endfunction
 
   function automatic void check_words(input frame_t f, input string when);
@@ -278,14 +319,16 @@ module tb_link_framer;
       offer_last  = push_last;
       if (push_valid && !push_ready) stalled_offers++;
 
+      if (accept && !run) fail("beat taken while the upper side is in reset");
       if (flush) begin
-        // Frames not yet freed and a packet in progress are lost.
+        // Frames not yet freed and a packet in progress are lost. A packet that
+        // the upper side ends in the same cycle is not drained.
         if (draining) begin
-          draining = !(accept && up_last);
+          draining = run && !(accept && up_last);
         end else if (in_packet) begin
           discard_events++;
           packets_cut++;
-          draining = !(accept && up_last);
+          draining = run && !(accept && up_last);
         end else if (accept) begin
           fail("first beat of a packet taken in the flush cycle");
         end
@@ -299,6 +342,12 @@ module tb_link_framer;
         used   = 0;
         free_valid <= 1'b0;
       end else begin
+        if (!run) begin
+          if (in_packet && !draining) end_packet();
+          in_packet = 1'b0;
+          draining  = 1'b0;
+        end
+
         // Upper beats
         want_write = accept && !draining;
         if (accept && !in_packet && !draining) begin
@@ -370,7 +419,7 @@ module tb_link_framer;
 
         // Frees back to the framer, in order, one per pulse
         if (free_valid) used -= int'(free_words);
-        if (held.size() != 0 && held[0].due <= cycle) begin
+        if (held.size() != 0 && held[0].due <= cycle && !free_hold) begin
           frame_t f;
           f = held.pop_front();
           check_words(f, "free");
@@ -459,6 +508,43 @@ module tb_link_framer;
     link_hold_low <= 1'b0;
   endtask
 
+  // The upper side is reset for a few cycles, inside a packet or between them.
+  task automatic upper_reset();
+    @(posedge clk);
+    run <= 1'b0;
+    wait_cycles($urandom_range(6, 1));
+    run <= 1'b1;
+  endtask
+
+  // With nothing freed, the buffer takes exactly its own size in words.
+  task automatic check_capacity();
+    int start_words;
+    int last_words;
+    int quiet;
+    max_payload = 256;
+    stall_permil = 0;
+    free_hold   = 1'b1;
+    start_words = words_written;
+    for (int i = 0; i < BufWords / 32 + 2; i++) queue_packet(256);
+    last_words = -1;
+    quiet = 0;
+    while (quiet < 1000) begin
+      @(posedge clk);
+      if (words_written == last_words) quiet++;
+      else quiet = 0;
+      last_words = words_written;
+    end
+    if (words_written - start_words != BufWords) begin
+      fail($sformatf(
+           "%0d words taken with nothing freed, the buffer holds %0d",
+           words_written - start_words,
+           BufWords
+           ));
+    end
+    free_hold = 1'b0;
+    wait_drained(200000);
+  endtask
+
   // TESTS
   task automatic test_traffic(input int count);
     int start = cycle;
@@ -477,6 +563,32 @@ module tb_link_framer;
     send_random(20);
     wait_drained(400000);
     if (packets_cut == 0) fail("no packet was cut by a flush");
+  endtask
+
+  // The upper side is reset at random points, alone or around a link down.
+  task automatic test_run(input int rounds, input bit with_flush);
+    for (int round = 0; round < rounds; round++) begin
+      send_random($urandom_range(8, 2));
+      wait_cycles($urandom_range(600, 5));
+      if (with_flush && $urandom_range(2) == 0) begin
+        fork
+          link_down();
+          begin
+            wait_cycles($urandom_range(3));
+            upper_reset();
+          end
+        join
+      end else begin
+        upper_reset();
+      end
+    end
+    send_random(20);
+    wait_drained(400000);
+    wait_cycles(5);
+    check_capacity();
+    $display("run: %0d packets ended, %0d open-frame words given back, %0d at a frame boundary",
+             packets_ended, ended_open_words, ended_at_boundary);
+    if (packets_ended == 0 || ended_open_words == 0) fail("no packet was ended inside a frame");
   endtask
 
   // MAIN
@@ -507,6 +619,13 @@ module tb_link_framer;
         stall_min = 20;
         stall_max = 500;
         test_flush(30);
+      end
+      "framer_run": test_run(40, 1'b0);
+      "framer_run_flush": begin
+        stall_permil = 5;
+        stall_min = 20;
+        stall_max = 500;
+        test_run(40, 1'b1);
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

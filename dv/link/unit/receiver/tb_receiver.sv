@@ -60,6 +60,7 @@ module tb_receiver;
   logic                            up_last;
   logic                            up_valid;
   logic                            up_ready;
+  logic                            up_run = 1'b1;  // upper side out of reset
 
   mo_link_receiver #(
       .Cfg(Cfg)
@@ -110,6 +111,7 @@ module tb_receiver;
       .rst_ni        (rst_n),
       .session_i     (session),
       .flush_i       (flush),
+      .run_i         (up_run),
       .commit_valid_i(commit_valid),
       .commit_bytes_i(commit_bytes),
       .commit_first_i(commit_first),
@@ -413,12 +415,29 @@ module tb_receiver;
   int      latency_worst = 0;
   bit      latency_armed = 0;
   bit      cut_allowed = 0;
+  int      cut_bytes = -1;  // bytes a cut packet must carry, if known
+  int      upper_ended = 0;  // packets the upper side gave up in its reset
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !up_run) begin
       up_ready <= 1'b0;
     end else begin
       up_ready <= ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // The upper side in reset sees no beat and drops the packet it was taking.
+  always @(posedge clk) begin
+    if (rst_n && !up_run) begin
+      if (up_valid) begin
+        $error("beat offered while the upper side is in reset");
+        errors++;
+      end
+      if (got_bytes.size() != 0) begin
+        got_bytes.delete();
+        got_packets++;
+        upper_ended++;
+      end
     end
   end
 
@@ -484,6 +503,11 @@ module tb_receiver;
             $error("cut packet %0d holds all its %0d bytes", got_packets, want.size());
             errors++;
           end
+          if (cut_bytes >= 0 && got_bytes.size() != cut_bytes) begin
+            $error("cut packet %0d holds %0d bytes, its committed frames %0d", got_packets,
+                   got_bytes.size(), cut_bytes);
+            errors++;
+          end
           foreach (got_bytes[i]) begin
             if (got_bytes[i] != want[i]) begin
               $error("cut packet %0d byte %0d: got %02x want %02x", got_packets, i, got_bytes[i],
@@ -533,6 +557,7 @@ module tb_receiver;
   int got_ctrl_error = 0;
   int got_discard = 0;
   int got_tail_discard = 0;
+  int got_packet_discard = 0;
   int got_afc = 0;
   int got_nac = 0;
   int got_bad = 0;
@@ -555,6 +580,7 @@ module tb_receiver;
     ReceiverFields.rx_discard_frame = 1'b1;
     DeliverFields = '0;
     DeliverFields.rx_discard_tail = 1'b1;
+    DeliverFields.rx_discard_packet = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -568,6 +594,7 @@ module tb_receiver;
       got_ctrl_error += int'(receiver_events.ctrl_error);
       got_discard += int'(receiver_events.rx_discard_frame);
       got_tail_discard += int'(deliver_events.rx_discard_tail);
+      got_packet_discard += int'(deliver_events.rx_discard_packet);
       got_afc += int'(receiver_events.afc_received);
       got_nac += int'(receiver_events.nac_received);
       got_bad += int'(frame_bad);
@@ -1105,6 +1132,140 @@ module tb_receiver;
              sent_packets.size(), wrap_writes, Cfg.BufWords);
   endtask
 
+  // UPPER SIDE RESET AND CUT PACKETS
+  // Sends the next frames waiting, in order and with credit, and no others.
+  task automatic send_frames(input int count);
+    for (int i = 0; i < count && new_frames.size() != 0; i++) begin
+      tb_frame frame;
+      frame = new_frames.pop_front();
+      wait_credit(ref_charge(frame.bytes));
+      frame.seq = exp_expected;
+      history[frame.seq] = frame;
+      send_frame(frame, FrameOk);
+    end
+  endtask
+
+  // Waits until the upper side has taken the given bytes of packet index.
+  task automatic wait_taken(input int index, input int bytes);
+    int guard;
+    guard = 0;
+    @(negedge clk);
+    while (!(got_packets == index && got_bytes.size() >= bytes) && guard < IdleBound) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= IdleBound) begin
+      $error("packet %0d never reached %0d bytes upstream", index, bytes);
+      errors++;
+    end
+  endtask
+
+  // Holds the upper side in reset for a few cycles, from a falling edge.
+  task automatic upper_reset();
+    up_run = 1'b0;
+    repeat ($urandom_range(5, 1)) @(negedge clk);
+    up_run = 1'b1;
+  endtask
+
+  function automatic int frame_count(input int length);
+    return (length + max_payload - 1) / max_payload;
+  endfunction
+
+  // The upper side is reset inside a packet, with the rest of the packet
+  // committed, still to come, or never to come, and between packets.
+  task automatic test_run();
+    int want_ended;
+    bring_up();
+    gap_percent = 0;
+    for (int round = 0; round < 24; round++) begin
+      int index;
+      int length;
+      int frames;
+      int sent;
+      int taken;
+      int kind;
+      max_payload = 8 * $urandom_range(8, 1);
+      ready_percent = $urandom_range(90, 30);
+      length = max_payload * $urandom_range(6, 3) - $urandom_range(7);
+      frames = frame_count(length);
+      index = sent_packets.size();
+      kind = round % 4;
+      make_packet(length);
+      case (kind)
+        0: begin
+          // Rest of the packet committed
+          send_frames(frames);
+          taken = 8 * $urandom_range(ref_words(length) - 1, 1);
+        end
+        1, 2: begin
+          // Rest of the packet sent later, or never
+          sent = $urandom_range(frames - 1, 1);
+          send_frames(sent);
+          taken = 8 * $urandom_range(ref_words(sent * max_payload), 1);
+        end
+        default: begin
+          // No beat taken yet, so the packet is kept whole
+          send_frames(frames);
+          ready_percent = 0;
+          taken = 0;
+          wait (up_valid);
+        end
+      endcase
+      if (kind != 3) wait_taken(index, taken);
+      else @(negedge clk);
+      upper_reset();
+      if (kind == 1) send_frames(frames);
+      new_frames.delete();
+      if (kind != 3) want_ended++;
+      ready_percent = $urandom_range(90, 30);
+      make_packet($urandom_range(300, 1));
+      send_all(0, 0);
+      wait_delivered();
+    end
+    check_counts();
+    check_limit();
+    $display("run: %0d packets ended upstream, %0d counted", upper_ended, got_packet_discard);
+    if (upper_ended != want_ended || got_packet_discard != want_ended || got_tail_discard != 0) begin
+      $error("%0d packets ended and %0d counted, %0d frames counted apart, want %0d, %0d and 0",
+             upper_ended, got_packet_discard, got_tail_discard, want_ended, want_ended);
+      errors++;
+    end
+  endtask
+
+  // The peer's upper side was reset inside a packet, so a first frame follows
+  // frames of a packet that never ends. The packet is cut after every beat of
+  // its committed frames.
+  task automatic test_first_cut();
+    bring_up();
+    gap_percent = 10;
+    cut_allowed = 1;
+    for (int round = 0; round < 24; round++) begin
+      int length;
+      int sent;
+      max_payload = 8 * $urandom_range(8, 1);
+      ready_percent = (round % 3 == 0) ? 0 : $urandom_range(90, 20);
+      length = max_payload * $urandom_range(5, 2) - $urandom_range(7);
+      make_packet(length);
+      sent = $urandom_range(frame_count(length) - 1, 1);
+      send_frames(sent);
+      new_frames.delete();
+      cut_bytes = sent * max_payload;
+      make_packet($urandom_range(300, 1));
+      send_all(0, 0);
+      wait_phy_empty();
+      ready_percent = $urandom_range(90, 20);
+      wait_delivered();
+    end
+    check_counts();
+    check_limit();
+    $display("first cut: %0d packets cut", cut_packets);
+    if (cut_packets != 24 || got_packet_discard != 24 || got_tail_discard != 0) begin
+      $error("%0d packets cut, %0d counted, %0d frames counted apart, want 24, 24 and 0",
+             cut_packets, got_packet_discard, got_tail_discard);
+      errors++;
+    end
+  endtask
+
   // MAIN
   string test_name;
   int    seed;
@@ -1129,6 +1290,8 @@ module tb_receiver;
       "rx_unit_down": test_down();
       "rx_unit_down_random": test_down_random();
       "rx_unit_buffer_wrap": test_buffer_wrap();
+      "rx_unit_run": test_run();
+      "rx_unit_first_cut": test_first_cut();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);
