@@ -33,8 +33,26 @@ the link to Down. There is no other reset domain.
 A reset of one end alone is seen by the other end as a restart of its peer
 (see Link states). Packets in flight at that moment are lost on both sides and
 counted. A reset of the block ends both upper streams where they stand, with
-no cut beat, so the upper side must treat its own reset or the block's as the
-end of any packet in progress.
+no cut beat, so the upper side must treat the block's reset as the end of any
+packet in progress on either stream.
+
+The block and its upper side can be reset apart, and each tells the other
+through a run signal. ``up_run_o`` is a register that the block's reset
+clears and every clock edge after reset sets, so it is low in reset and high
+from the first cycle after it. The upper side drives ``up_run_i`` the same
+way from its own reset, and an upper side without one ties it high. Like the
+block, the upper side must offer and take no beat in reset and in the first
+cycle after it, so the block registers ``up_run_i`` and acts on it one cycle
+late. In every cycle after a cycle with ``up_run_i`` low:
+
+- ``up_tx_ready_o`` and ``up_rx_valid_o`` are low, and a beat on offer is
+  withdrawn without waiting for ready;
+- an upper transmit packet in progress is ended (see Transmit);
+- an upper receive packet in progress is ended (see Delivery).
+
+A packet is in progress on a stream from the cycle one of its beats is taken
+until its last beat is taken. Neither run signal changes the link state, so
+the link stays Up through a reset of the upper side alone.
 
 Ports
 -----
@@ -72,6 +90,14 @@ Ports
      - out
      - 64 + 8 + 1
      - upper receive stream, packets to the transport
+   * - ``up_run_o``
+     - out
+     - 1
+     - block out of reset, to the upper side's run input
+   * - ``up_run_i``
+     - in
+     - 1
+     - upper side out of reset, from its run output (tied high without one)
    * - ``phy_tx_data_o``, ``phy_tx_ctrl_o``, ``phy_tx_valid_o``,
        ``phy_tx_ready_i``
      - out
@@ -211,8 +237,24 @@ the replay buffer (512 words) before they are sent. A frame is closed when it
 reaches ``MAX_PAYLOAD`` bytes or the packet ends, and it is then numbered and
 entered in the frame table (64 frames). ``up_tx_ready_o`` is low while the
 replay buffer has no room for a word or the frame table has no room for a
-frame, and at the first beat of a packet while the link is not Up. The frame
-table holds frames not yet sent and frames sent and not yet acknowledged.
+frame, at the first beat of a packet while the link is not Up, and while the
+upper side is in reset (see Clock and reset). The frame table holds frames
+not yet sent and frames sent and not yet acknowledged.
+
+When the upper side is reset inside a packet, the packet is ended where it
+stands:
+
+- its frames already closed are numbered and sent as usual;
+- the words of its open frame are taken back from the replay buffer and never
+  sent;
+- the packet is counted once in TX_DISCARDS with the DISCARD cause, also when
+  its open frame holds no word yet;
+- the next beat taken starts a packet.
+
+The peer therefore receives the first frames of the packet without its last
+frame, and ends the packet with a cut beat when the next first frame arrives
+(see Delivery). A packet that is being taken to its last beat after link down
+(see Link down) is not taken further and is not counted again.
 
 Word choice
 ~~~~~~~~~~~
@@ -347,6 +389,23 @@ rest of it. A frame that would start a packet without the first-frame flag is
 dropped and counted as discarded, so the tail of a cut packet never reaches
 the upper side as a packet of its own.
 
+A committed frame with the first flag that reaches delivery while a packet is
+open there (its last frame never came, because the peer's upper side was
+reset) first ends the open packet. One extra beat with ``data`` and ``keep``
+zero and ``last`` set is sent after every beat of the packet's committed
+frames, the packet is counted once in RX_DISCARDS with the DISCARD cause, and
+the frame then starts its own packet.
+
+When the upper side is reset inside a packet, the packet is ended and counted
+once in RX_DISCARDS with the DISCARD cause. The beat on offer is withdrawn
+(see Clock and reset). The rest of the packet is dropped without being
+offered, through the end of its last frame or up to the next frame with the
+first flag, whichever comes first, and no cut beat is sent for it. Its
+frames dropped this way are not counted one by one. A packet of which no beat
+had been taken is kept and offered whole. When a reset of the upper side
+ends a packet that a first frame or the link going down has already cut,
+both are counted as they would be alone.
+
 Acknowledgment and credit return
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -442,7 +501,9 @@ On going down:
   discarded and counted, and whole committed packets are still delivered;
 - a packet partly sent on the upper receive stream is ended at once by one
   extra beat with ``data`` and ``keep`` zero and ``last`` set, sent after the
-  beat offered at that moment if there is one;
+  beat offered at that moment if there is one. A packet that delivery has
+  already ended because a first frame arrived (see Delivery) still gets the
+  beats it has read and its own cut beat, and its frames are not counted;
 - AFC and NAC words not yet taken for sending are dropped, and every timer
   stops. Words already taken are sent after the frame in progress.
 
