@@ -135,6 +135,11 @@ echoes our phase.
    * - ``events``
      - every unit, regs
      - Each unit drives only its own fields, and the top ORs them.
+   * - ``run``
+     - top, framer and deliver
+     - ``up_run_i`` through one flip-flop that reset clears. Low means the
+       upper side is in reset or has just left it. ``up_run_o`` comes from
+       another flip-flop that reset clears and every later edge sets.
 
 Transmit
 --------
@@ -144,6 +149,13 @@ address and counts the words in use. It closes a frame at ``MAX_PAYLOAD``
 bytes or at the packet's last beat and offers its descriptor to the sender.
 After ``link_down`` it takes the rest of a cut packet at full rate and writes
 nothing.
+
+While ``run`` is low the framer takes no beat, and a packet open at that
+point is ended. The write pointer goes back to the open frame's first address
+and the words in use drop by the words already in that frame. Frames closed
+before it keep their place in the buffer and their descriptors. Because no
+beat is taken in that cycle, the words-in-use update is a subtract or an
+increment, never both, ahead of the usual subtract for a freed frame.
 
 The sender holds the frame table in flip-flops, indexed by the low bits of
 the sequence number. Its word path has three parts:
@@ -179,6 +191,28 @@ a 3-beat output buffer, so reads run at full rate without the upper ready in
 their path. A slot is freed once its last beat is taken upstream or it is
 dropped. The credit limit is the charge freed so far plus the buffer size,
 less the charge held when the session started, built with one add per stage.
+
+Delivery ends a packet early in two ways:
+
+- A first frame met by the reader while it is inside a packet sets the same
+  pending flag that the flush uses for its cut beat, so the empty beat goes
+  into the output buffer behind the packet's last read beat, and the frame
+  starts once it is in.
+- When ``run`` is low while the upper side holds an open packet, its beats
+  in the output buffer and the read in flight, up to its last beat, are
+  marked. ``up_rx_valid_o`` is low for a marked beat, and one marked beat
+  leaves the head per cycle as if taken, so its frame is freed on the usual
+  path. If the last beat was not among them, the reader leaves its frame
+  (which is then freed at once), and the frames the packet has left are
+  skipped as done rather than dropped, so they are not counted one by one.
+  The skip ends after the packet's last frame or at the next first frame.
+
+In both cases the packet leaves the open set before its beats are out. Each
+slot keeps a bit that is set when the reader reaches it, and the open flags
+of slots already reached are cleared, so a later flush cannot drop a frame
+whose beat is still waiting in the output buffer. The beat that a flush keeps
+at the head leaves the open set the same way, so a second flush adds no
+second cut beat.
 
 Link control
 ------------
