@@ -219,7 +219,8 @@ rule is checked on that unit by a proof or by an assertion in simulation.
        contiguous from offset 0, at least one byte long, and end within
        32 MiB
      - ``seg_fetch``
-     - ``grant_hold_a``, ``grant_contiguous_a``
+     - ``grant_hold_a``, ``grant_contiguous_a``, and ``grant_stable_a`` in
+       ``mo_rtt``
    * - The segment size setting does not change
      - ``seg_fetch``
      - not checked, configuration is written only while the engine is idle

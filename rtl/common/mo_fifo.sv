@@ -3,6 +3,7 @@ module mo_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 2,
     parameter bit RingOutput = 1'b0,  // head read from the ring by a registered pointer
+    parameter bit CheckInputStable = 1'b1,  // off behind a mux that may switch a waiting input
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                   clk_i,
@@ -264,8 +265,10 @@ module mo_fifo #(
   // Handshakes
   out_stable_a :
   assert property (out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o));
-  in_stable_a :
-  assert property (in_valid_i && !in_ready_o && !flush_i |=> in_valid_i && $stable(in_data_i));
+  if (CheckInputStable) begin : gen_input_check
+    in_stable_a :
+    assert property (in_valid_i && !in_ready_o && !flush_i |=> in_valid_i && $stable(in_data_i));
+  end
 `endif
 
 endmodule

@@ -139,9 +139,12 @@ module mo_dma_list
   assign rel_in_tag     = rel_valid_i[0] ? rel_tag_i[0] : rel_tag_i[1];
   assign rel_in_group   = rel_valid_i[0] ? rel_group_i[0] : rel_group_i[1];
 
+  // The Data In cursor can take the input from a waiting release of the Data
+  // Out cursor, so each cursor checks its own release handshake.
   mo_fifo #(
-      .data_t(tag_t),
-      .Depth (4)
+      .data_t          (tag_t),
+      .Depth           (4),
+      .CheckInputStable(1'b0)
   ) u_rel_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -211,9 +211,12 @@ module mo_rtt
   assign grant_next.grant = grant_head_valid ? grant_head.grant : grant_i;
   assign grant_next.query = grant_head_valid && grant_head.query;
 
+  // A local grant can take the queue input from a grant that is waiting, so
+  // the input is checked at each source's own port instead of in the queue.
   mo_fifo #(
-      .data_t(rtt_grant_t),
-      .Depth (Cfg.NumGrants)
+      .data_t          (rtt_grant_t),
+      .Depth           (Cfg.NumGrants),
+      .CheckInputStable(1'b0)
   ) u_grants (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -744,6 +747,8 @@ module mo_rtt
   assert property (grant_direct |-> grant_in_ready);
   query_one_segment_a :
   assert property (cur_valid_q && cur_query_q |-> !cur_more);
+  grant_stable_a :
+  assert property (grant_valid_i && !grant_ready_o |=> grant_valid_i && $stable(grant_i));
   query_grant_stable_a :
   assert property (qry_grant_valid_i && !qry_grant_ready_o |=> qry_grant_valid_i && $stable(
       qry_grant_i
