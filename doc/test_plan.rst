@@ -10,8 +10,10 @@ overtakes its data is caught when the entry is checked. Reads of chosen
 address ranges can be given a longer latency, which holds one command's data
 back while other traffic flows. The tests run in
 Verilator with assertions on and in the simulator, four-state and from a
-random two-state start. The DMA and the common parts also have unit benches
-(``dv/unit``).
+random two-state start. The DMA, the RTT write engine and the common parts
+also have unit benches (``dv/unit``). The RTT engine's bench runs at the small
+configuration and checks every Data Out segment and byte against the grants
+in the order they were taken.
 
 Every test ends with ``TEST PASSED <name>`` only if it made checks and saw
 no error. A cycle watchdog ends a test that hangs. ``dv/tests/testlist`` is
