@@ -619,6 +619,8 @@ module mo_cpl
 
   // INTERRUPTS
   logic [NumQueues-1:0] coal_irq;
+  logic [NumQueues-1:0] irq_next;
+  logic [NumQueues-1:0] irq_q;
 
   mo_cpl_coal #(
       .NumQueues(NumQueues)
@@ -635,9 +637,21 @@ module mo_cpl
   // The cause interrupt has its own mask and ignores IRQ_ENABLE.
   always_comb begin
     for (int unsigned q = 0; q < NumQueues; q++) begin
-      irq_o[q] = coal_irq[q] || (event_irq_i && (glb_cfg_i.tm_cq == qid_t'(q)));
+      irq_next[q] = coal_irq[q] || (event_irq_i && (glb_cfg_i.tm_cq == qid_t'(q)));
     end
   end
+
+  // Each line leaves from a flip-flop, so that an interrupt controller on another
+  // clock never samples a hazard of the TM_CQ compare or the mask terms.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= '0;
+    end else begin
+      irq_q <= irq_next;
+    end
+  end
+
+  assign irq_o = irq_q;
 
   // IDLE
   logic idle_q;
@@ -691,6 +705,10 @@ module mo_cpl
   assert property (pop_any |-> flight_ready);
   retire_stable_a :
   assert property (retire_valid_i && !retire_ready_o |=> retire_valid_i && $stable(retire_i));
+
+  // Interrupts one cycle behind their terms
+  irq_registered_a :
+  assert property (irq_o == $past(irq_next));
 
   // Queue numbers in range
   retire_sq_range_a :
