@@ -320,6 +320,27 @@ lint-link-slang: check-link-filelist
 	@$(foreach top,$(LINK_LINT_TOPS),echo "lint: slang $(top)" && \
 	  slang $(SLANG_FLAGS) --top $(top) -f $(LINK_FILELIST) -f $(MODEL_FILELIST) $(LINK_EXTRA_$(top)) && ) true
 
+# REGISTERED INTERRUPTS
+# An interrupt controller may sample irq_o on another clock, so every line of
+# the engine and of the link-layer engine must come straight from a flip-flop.
+# Yosys elaborates each top and fails on a line that comes from anything else.
+IRQ_CHECK := dv/lint/irq_registered.ys
+IRQ_TOPS := mo_ufshc mo_link
+IRQ_FILELIST_mo_ufshc = $(RTL_FILELIST)
+IRQ_FILELIST_mo_link = $(LINK_FILELIST)
+irq_read = read_slang -D SYNTHESIS --top $(1) -f $(IRQ_FILELIST_$(1)) -f $(MODEL_FILELIST)
+
+.PHONY: lint-irq
+
+lint: lint-irq
+
+lint-irq: check-filelist check-link-filelist
+	@mkdir -p $(BUILD)
+	@$(foreach top,$(IRQ_TOPS),echo "lint: yosys irq_o of $(top)" && \
+	  yosys -m slang -q -l $(BUILD)/lint_irq_$(top).log \
+	    -p '$(call irq_read,$(top)); script $(IRQ_CHECK)' > /dev/null 2>&1 \
+	  || { tail -40 $(BUILD)/lint_irq_$(top).log; echo "error: irq_o check failed on $(top)"; exit 1; } && ) true
+
 # Synthesis of the link top at 600 MHz, failing on any endpoint that misses
 # the clock. The file list is copied beside the netlist for the equivalence
 # check of the routed netlist.
@@ -333,7 +354,7 @@ synth-link: check-link-filelist
 	$(call synth_run,mo_link,$(SYNTH_DIR)/mo_link.f,$(LINK_SYNTH_UNITS),--require-met)
 
 # TOOLS
-OPEN_TOOLS := make python3 verilator slang verible-verilog-format g++ perl
+OPEN_TOOLS := make python3 verilator slang verible-verilog-format g++ perl yosys
 check-tools:
 	@missing=""; for t in $(OPEN_TOOLS) $(HOUSE_TOOLS); do \
 	  command -v $$t >/dev/null 2>&1 || missing="$$missing $$t"; done; \

@@ -103,7 +103,7 @@ needs and checks that every tool is on the path before it calls `make ci`.
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the default build and on the small configuration, for the engine and for the link top |
+| `make lint` | Verilator `-Wall` and slang on the default build and on the small configuration, for the engine and for the link top, and a Yosys check on both tops that every `irq_o` line comes from a flip-flop |
 | `make elab` | synthesis elaboration checks on the engine and the link top: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit benches and the top-level test list in Verilator, a subset and the long tests in the simulator, one run from a random two-state start |
 | `make formal` | the SymbiYosys proofs |
