@@ -61,7 +61,7 @@ Ports
    * - ``irq_o``
      - out
      - one per CQ
-     - level interrupt per completion queue
+     - level interrupt per completion queue, from a register
    * - ``link_tx_data_o``, ``link_tx_keep_o``, ``link_tx_last_o``,
        ``link_tx_valid_o``, ``link_tx_ready_i``
      - out
@@ -700,7 +700,9 @@ since the first such entry. It is raised only after the entry's own write has
 been acknowledged, and ``irq_o`` shows it while IRQ_ENABLE is set. A write to
 CQ_HEAD clears it, along with the count and the timer. An entry written just
 before the head write is then not counted, so software checks the queue again
-after every CQ_HEAD write.
+after every CQ_HEAD write. Each ``irq_o`` bit changes only at a clock edge,
+one cycle after the interrupt, IRQ_ENABLE or the cause interrupt of TM_CQ
+that it shows.
 
 AXI manager
 -----------
