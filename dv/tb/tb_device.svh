@@ -46,6 +46,8 @@ class tb_device;
   int unsigned commands_dropped;
   int unsigned most_grants_tag;              // open grants of one tag
   int unsigned most_grants;                  // open grants across live tags
+  int unsigned packets_cut;                  // host packets ended short and dropped
+  bit cuts_expected;                         // set by a test that resets one block alone
 
   function new(tb_rng rng);
     this.rng = rng;
@@ -130,6 +132,14 @@ class tb_device;
   endfunction
 
   // FROM THE HOST
+  // A packet that ends before its header's length, or with the link's cut
+  // beat, was cut by a reset and is dropped.
+  function void host_packet_cut(tb_upiu upiu, string why);
+    packets_cut++;
+    if (cuts_expected) tb_log::note($sformatf("device: dropped a packet of %0d bytes, %s: %s", upiu.bytes.size(), why, upiu.describe()));
+    else tb_log::error($sformatf("link tx: packet of %0d bytes, %s: %s", upiu.bytes.size(), why, upiu.describe()));
+  endfunction
+
   function void host_packet(tb_upiu upiu);
     case (upiu.kind())
       TypeCommand: accept_command(upiu);

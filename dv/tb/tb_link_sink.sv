@@ -26,7 +26,9 @@ module tb_link_sink (
     int unsigned length = packet.bytes.size();
     packets++;
     if (length < HeaderBytes) begin
-      tb_log::error($sformatf("link tx: packet of %0d bytes is shorter than a header", length));
+      g_device.host_packet_cut(packet, "shorter than a header");
+    end else if (length < HeaderBytes + packet.segment_length()) begin
+      g_device.host_packet_cut(packet, $sformatf("shorter than the %0d data bytes its header declares", packet.segment_length()));
     end else if (length != HeaderBytes + packet.segment_length()) begin
       tb_log::error($sformatf("link tx: packet of %0d bytes, header declares %0d data bytes: %s",
                               length, packet.segment_length(), packet.describe()));
@@ -49,7 +51,12 @@ module tb_link_sink (
       if (held && (valid_i !== 1'b1 || data_i !== held_data || keep_i !== held_keep || last_i !== held_last))
         tb_log::error("link tx: valid dropped or beat changed while ready was low");
 
-      if (valid_i && ready_o) begin
+      if (valid_i && ready_o && last_i === 1'b1 && keep_i === 8'h00) begin
+        g_device.host_packet_cut(packet, "ended by a cut beat");
+        packets++;
+        packet = new();
+        packet.bytes.delete();
+      end else if (valid_i && ready_o) begin
         int unsigned count;
         count = keep_bytes(keep_i);
         if ($isunknown({keep_i, last_i})) tb_log::error("link tx: keep or last unknown on a beat");
