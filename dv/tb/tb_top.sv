@@ -20,6 +20,8 @@ module tb_top;
   logic rx_last;
   logic rx_valid;
   logic rx_ready;
+  logic dut_link_run_in;
+  logic dut_link_run_out;
   logic [Cfg.NumQueues-1:0] irq;
   logic [63:0] device_tx_data;
   logic [7:0] device_tx_keep;
@@ -31,6 +33,7 @@ module tb_top;
   logic device_rx_last;
   logic device_rx_valid;
   logic device_rx_ready;
+  logic model_rst_n;                         // device models
 
   assign rst_n = ctl.rst_n;
   assign ctl.irq = MaxQueues'(irq);
@@ -58,7 +61,9 @@ module tb_top;
     .link_rx_keep_i(rx_keep),
     .link_rx_last_i(rx_last),
     .link_rx_valid_i(rx_valid),
-    .link_rx_ready_o(rx_ready)
+    .link_rx_ready_o(rx_ready),
+    .link_run_o(dut_link_run_out),
+    .link_run_i(dut_link_run_in)
   );
 
   // MODELS
@@ -71,7 +76,7 @@ module tb_top;
 
   tb_link_sink u_sink (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(model_rst_n),
     .data_i(device_tx_data),
     .keep_i(device_tx_keep),
     .last_i(device_tx_last),
@@ -81,7 +86,7 @@ module tb_top;
 
   tb_link_source u_source (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(model_rst_n),
     .data_o(device_rx_data),
     .keep_o(device_rx_keep),
     .last_o(device_rx_last),
@@ -91,6 +96,25 @@ module tb_top;
 
   // LINK BETWEEN ENGINE AND DEVICE
 `ifdef TB_OVER_LINK
+  // The device models keep running through a reset of the engine alone, so
+  // they take only the first reset of the run.
+  initial begin
+    model_rst_n = 1'b1;
+    @(negedge rst_n);
+    model_rst_n = 1'b0;
+    @(posedge rst_n);
+    model_rst_n = 1'b1;
+  end
+
+  // The engine's run output is low in reset and rises at the first edge after it.
+  logic engine_was_out_of_reset;
+  always @(posedge clk) begin
+    if (u_link.bench_rst_n && dut_link_run_out !== (rst_n && engine_was_out_of_reset))
+      tb_log::error($sformatf("reset: link_run_o is %b with reset %b now and %b at the last edge", dut_link_run_out, rst_n,
+                              engine_was_out_of_reset));
+    engine_was_out_of_reset = rst_n;
+  end
+
   tb_link_bridge u_link (
     .clk_i(clk),
     .host_tx_data_i(tx_data),
@@ -103,6 +127,8 @@ module tb_top;
     .host_rx_last_o(rx_last),
     .host_rx_valid_o(rx_valid),
     .host_rx_ready_i(rx_ready),
+    .host_run_i(dut_link_run_out),
+    .host_run_o(dut_link_run_in),
     .device_tx_data_o(device_tx_data),
     .device_tx_keep_o(device_tx_keep),
     .device_tx_last_o(device_tx_last),
@@ -115,6 +141,7 @@ module tb_top;
     .device_rx_ready_o(device_rx_ready)
   );
 `else
+  assign model_rst_n = rst_n;
   assign device_tx_data = tx_data;
   assign device_tx_keep = tx_keep;
   assign device_tx_last = tx_last;
@@ -194,6 +221,10 @@ module tb_top;
                  || name == "device_lost_prefetch" || name == "dout_answer_list_refill") begin
       recovery = new(ctl, seed);
       tests = recovery;
+`ifdef TB_OVER_LINK
+    end else if (u_link.runs_test(name)) begin
+      tests = u_link.make_tests(ctl, seed);
+`endif
     end else begin
       tests = new(ctl, seed);
     end
