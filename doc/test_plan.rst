@@ -132,6 +132,75 @@ Command path tests added later
        The shortest time from an answer to the next Command at TAG_LIMIT 1
        is printed
 
+Resets of one block over the link
+---------------------------------
+
+These tests run in ``tb_top`` built with ``TB_OVER_LINK``, from
+``dv/link/tests/testlist_ufshc``. The engine, the host-side link end and the
+device-side link end each have their own reset. The device models and the
+memory contents carry on through a reset of the engine alone, while the
+memory model's port is reset with the engine, because an AXI burst cannot be
+abandoned. The packet scoreboard of the bridge applies the run-signal rules
+of both interface specifications:
+
+- a packet that starts after a reset arrives whole and as a packet of its
+  own;
+- a packet open at the engine's transmit side when the engine is reset
+  arrives as its closed frames followed by a cut beat, sent when the next
+  packet reaches the device end;
+- a packet open at the engine's receive side when the engine is reset ends
+  where it stood, and the rest of it is dropped by the host-side end;
+- a packet in flight when a link end is reset arrives whole, ends short or
+  is lost, and is never joined to the next.
+
+The first beat of every packet that reaches the device model must be a UPIU
+header. The device model drops a packet that ends before its header's length
+or with a cut beat, and the number it drops must equal the cut beats the
+link delivered. TX_DISCARDS, RX_DISCARDS and the DISCARD cause of each end
+must match the resets, and after a reset of a link end the sequence numbers
+and credit must match the new session. The old session's packets that reach
+the engine whole after its reset are expected in LATE_COUNT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``reset_engine_dout``
+     - the engine reset alone for 5 cycles after beat 200 of an 8 KiB Data
+       Out, a doorbell and an ID read in its first cycle after reset, then
+       a TEST UNIT READY with CMD_TIMEOUT at 0
+     - the closed frames and one cut beat at the device model, the Command
+       whole, its entry, one TX_DISCARDS at the host-side end and one
+       RX_DISCARDS at the device-side end
+   * - ``reset_engine_din``
+     - the engine reset alone after beat 200 of a 32 KiB Data In, then eight
+       reads and writes
+     - the rest of the Data In dropped, the Response behind it whole and
+       counted as late traffic, one RX_DISCARDS at the host-side end, the
+       later entries and memory image
+   * - ``reset_link_dout``
+     - the host-side link end reset alone after beat 200 of an 8 KiB Data
+       Out, with AUTO_RESTART at the device-side end, an INT_ENABLE write and
+       an ID read in its first cycle, then an Abort Task of the write and
+       eight reads and writes
+     - the device-side end down with peer restart and up again, one cut
+       packet at the device model and no Data Out byte taken, the abort's
+       entries, the later packets whole
+   * - ``reset_link_din``
+     - the host-side link end reset alone after beat 200 of a 32 KiB Data
+       In, then eight reads and writes
+     - the read completed by its Response with error 0x15 logged, only the
+       bytes of the beats taken written, the later packets whole
+   * - ``reset_first_cycle``
+     - the engine reset alone after beat 100 of the first Data Out of a 16
+       KiB write, with a TAG_LIMIT write and an ID read in its first cycle,
+       six commands, then the host-side link end reset alone after beat 100
+       of a 16 KiB Data In, six commands
+     - TAG_LIMIT holding the value written in the first cycle, then the
+       checks of the tests above for each reset
+
 Coverage tests
 --------------
 
