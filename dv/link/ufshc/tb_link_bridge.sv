@@ -85,7 +85,7 @@ module tb_link_bridge #(
   bit end_was_reset[Sides];
   logic [31:0] cause_must[Sides];
   logic [31:0] cause_may[Sides];
-  int unsigned settled_discards[4];          // scoreboard discard tallies at the last settle
+  int unsigned settled_discards[3];          // scoreboard discard tallies at the last settle
   int unsigned tx_base[Sides];               // engine-caused TX_DISCARDS before each end's last reset
 
   // An edge on the reset is needed for the ends to take it, so it starts high
@@ -239,7 +239,7 @@ module tb_link_bridge #(
         if (end_running[side] && !end_rst_n[side]) begin
           restarted = 1'b1;
           end_was_reset[side] = 1'b1;
-          tx_base[side] = side == 0 ? to_device.sender_discards_high : to_host.sender_discards_high;
+          tx_base[side] = side == 0 ? to_device.sender_discards : to_host.sender_discards;
           if (side == 0) begin
             to_device.sender_end_reset();
             to_host.receiver_end_reset();
@@ -522,7 +522,7 @@ module tb_link_bridge #(
   // a reset is still being taken, each end's INT_CAUSE must hold the causes
   // that the resets predict, and it is then cleared.
   task automatic settle_causes();
-    int unsigned discards[4];
+    int unsigned discards[3];
     logic [31:0] value;
     longint unsigned start = cycle;
 
@@ -531,12 +531,9 @@ module tb_link_bridge #(
       @(posedge clk_i);
     repeat (16) @(posedge clk_i);
 
-    discards = '{to_device.sender_discards_low, to_device.sender_discards_high, to_device.receiver_discards,
-                 to_host.receiver_discards};
-    if (discards[0] != settled_discards[0]) cause_must[0] |= 32'h1 << CauseDiscard;
-    if (discards[1] != settled_discards[1]) cause_may[0] |= 32'h1 << CauseDiscard;
+    discards = '{to_device.sender_discards, to_host.receiver_discards, to_device.receiver_discards};
+    if (discards[0] != settled_discards[0] || discards[1] != settled_discards[1]) cause_must[0] |= 32'h1 << CauseDiscard;
     if (discards[2] != settled_discards[2]) cause_must[1] |= 32'h1 << CauseDiscard;
-    if (discards[3] != settled_discards[3]) cause_must[0] |= 32'h1 << CauseDiscard;
     settled_discards = discards;
 
     for (int side = 0; side < Sides; side++) begin
@@ -563,8 +560,7 @@ module tb_link_bridge #(
     counters_t counters[Sides];
     longint unsigned frames[Sides];
     longint unsigned charges[Sides];
-    int unsigned tx_low[Sides];
-    int unsigned tx_high[Sides];
+    int unsigned tx_discards[Sides];
     int unsigned rx_discards[Sides];
     longint unsigned start = cycle;
     bit quiet;
@@ -591,8 +587,7 @@ module tb_link_bridge #(
     frames[1] = to_host.frames_expected;
     charges[0] = to_device.charges;
     charges[1] = to_host.charges;
-    tx_low = '{to_device.sender_discards_low, to_host.sender_discards_low};
-    tx_high = '{to_device.sender_discards_high, to_host.sender_discards_high};
+    tx_discards = '{to_device.sender_discards, to_host.sender_discards};
     rx_discards = '{to_host.receiver_discards, to_device.receiver_discards};
     for (int side = 0; side < Sides; side++) read_counters(side, counters[side]);
 
@@ -619,17 +614,16 @@ module tb_link_bridge #(
 
       // Discards come only from the resets of the test.
       if (!restarted) begin
-        tb_log::check(counters[side][CntTxDiscards] >= tx_low[side] && counters[side][CntTxDiscards] <= tx_high[side],
-                      $sformatf("link %0d: TX_DISCARDS reads %0d, expected %0d to %0d", side, counters[side][CntTxDiscards],
-                                tx_low[side], tx_high[side]));
+        tb_log::check(counters[side][CntTxDiscards] == tx_discards[side],
+                      $sformatf("link %0d: TX_DISCARDS reads %0d, expected %0d", side, counters[side][CntTxDiscards], tx_discards[side]));
         tb_log::check(counters[side][CntRxDiscards] == rx_discards[side],
                       $sformatf("link %0d: RX_DISCARDS reads %0d, expected %0d", side, counters[side][CntRxDiscards], rx_discards[side]));
         tb_log::check(counters[peer][CntNacsReceived] <= counters[side][CntNacsSent],
                       $sformatf("link %0d: %0d NACs received of %0d sent", peer, counters[peer][CntNacsReceived], counters[side][CntNacsSent]));
       end else if (end_was_reset[side]) begin
-        tb_log::check(counters[side][CntTxDiscards] <= tx_high[side] - tx_base[side],
-                      $sformatf("link %0d: TX_DISCARDS reads %0d since its reset, expected at most %0d", side,
-                                counters[side][CntTxDiscards], tx_high[side] - tx_base[side]));
+        tb_log::check(counters[side][CntTxDiscards] == tx_discards[side] - tx_base[side],
+                      $sformatf("link %0d: TX_DISCARDS reads %0d since its reset, expected %0d", side,
+                                counters[side][CntTxDiscards], tx_discards[side] - tx_base[side]));
       end
       for (int i = 0; i < NumCounters; i++) begin
         bit must_be_zero = !errors_on && !restarted && i inside {CntFramesReplayed, CntReplays, CntCrcErrors, CntFrameErrors,

@@ -30,8 +30,7 @@ class tb_link_score;
   int unsigned last_ended_bytes;             // bytes of the last packet ended by such a reset
   longint unsigned frames_expected;          // new frames of the session that the sender must send
   longint unsigned charges;                  // credit words of those frames
-  int unsigned sender_discards_low;          // TX_DISCARDS of the sending end, as a range
-  int unsigned sender_discards_high;
+  int unsigned sender_discards;              // TX_DISCARDS of the sending end
   int unsigned receiver_discards;            // RX_DISCARDS of the receiving end
 
   function new(string name);
@@ -73,15 +72,13 @@ class tb_link_score;
 
   // The upper side of the sending end is reset with a packet open. Its
   // closed frames still go out and the receiving end ends them with a cut
-  // beat. A packet that ends exactly on a frame boundary has no words left
-  // to discard, so its TX_DISCARDS count may be 0 or 1.
+  // beat.
   function void sender_side_reset();
     int unsigned closed;
     if (taking == null) return;
     if (taking.certain) begin
       closed = taking.bytes.size() / max_payload * max_payload;
-      sender_discards_high++;
-      if (closed != taking.bytes.size()) sender_discards_low++;
+      sender_discards++;
       if (closed == 0) begin
         foreach (pending[i]) if (pending[i] == taking) begin
           pending.delete(i);
