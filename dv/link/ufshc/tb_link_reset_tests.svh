@@ -89,11 +89,12 @@ class tb_link_reset_tests extends tb_tests;
   // are posted only after they have arrived, so that none meets a new tag.
   task wait_old_traffic();
     int unsigned cycles = 0;
-    while (!link.to_host.drained() && cycles < WaitCycles) begin
+    while (!(device.delivered == device.pushed && link.to_host.drained()) && cycles < WaitCycles) begin
       @(negedge vif.clk);
       cycles++;
     end
-    tb_log::check(link.to_host.drained(), $sformatf("old packets to the engine still open %0d cycles after its reset", WaitCycles));
+    tb_log::check(device.delivered == device.pushed && link.to_host.drained(),
+                  $sformatf("old packets to the engine still open %0d cycles after its reset", WaitCycles));
     expected_late += int'(link.to_host.packets_delivered - link.to_host.delivered_at_reset);
     tb_log::info($sformatf("%0d packets of the old session reached the engine after its reset", expected_late));
   endtask
