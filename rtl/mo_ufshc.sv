@@ -34,7 +34,11 @@ module mo_ufshc
     input  logic [LinkKeepWidth-1:0] link_rx_keep_i,
     input  logic                     link_rx_last_i,
     input  logic                     link_rx_valid_i,
-    output logic                     link_rx_ready_o
+    output logic                     link_rx_ready_o,
+
+    // Run signals to and from the link layer
+    output logic link_run_o,
+    input  logic link_run_i
 );
 
   localparam int unsigned NumQueues = Cfg.NumQueues;
@@ -179,6 +183,23 @@ module mo_ufshc
   logic                               cpl_ack_valid;
   logic                               cpl_ack_err;
 
+  // LINK RUN
+  // The link layer's run output is registered once here and serves both streams.
+  logic                               link_run_q;
+  logic                               run_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_run_q <= 1'b0;
+      run_out_q  <= 1'b0;
+    end else begin
+      link_run_q <= link_run_i;
+      run_out_q  <= 1'b1;
+    end
+  end
+
+  assign link_run_o   = run_out_q;
+
   // Every per-tag table takes the record in the same cycle
   assign alloc_ready  = rx_alloc_ready & dma_alloc_ready & tm_alloc_ready;
   assign alloc_fire   = alloc_valid & alloc_ready;
@@ -314,7 +335,8 @@ module mo_ufshc
       .link_tx_keep_o(link_tx_keep_o),
       .link_tx_last_o(link_tx_last_o),
       .link_tx_valid_o(link_tx_valid_o),
-      .link_tx_ready_i(link_tx_ready_i)
+      .link_tx_ready_i(link_tx_ready_i),
+      .run_i(link_run_q)
   );
 
   // RECEIVE PARSER
@@ -329,6 +351,7 @@ module mo_ufshc
       .link_rx_last_i(link_rx_last_i),
       .link_rx_valid_i(link_rx_valid_i),
       .link_rx_ready_o(link_rx_ready_o),
+      .run_i(link_run_q),
       .alloc_valid_i(alloc_fire),
       .alloc_ready_o(rx_alloc_ready),
       .alloc_i(alloc),
@@ -541,6 +564,9 @@ module mo_ufshc
   free_live_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid |-> tag_live[free_tag[TagIdxWidth-1:0]])
   else $error("tag freed while not live");
+  run_out_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> link_run_o)
+  else $error("link run output low after the first cycle out of reset");
 `endif
 
 endmodule

@@ -23,6 +23,9 @@ module mo_rx
     input  logic                     link_rx_valid_i,
     output logic                     link_rx_ready_o,
 
+    // Link layer running, registered at the top
+    input logic run_i,
+
     // Allocation
     input  logic   alloc_valid_i,
     output logic   alloc_ready_o,
@@ -74,6 +77,12 @@ module mo_rx
   // INPUT SLICE
   logic enable_q;
   logic in_ready;
+  logic in_valid;
+  rx_beat_t in_beat;
+  logic link_fire;
+  logic open_q;  // a beat of a packet has been taken from the link, and its last not
+  logic cut_start;
+  logic cut_q;  // the end of an abandoned packet, until it enters the slice
   logic tap_valid;
   logic tap_ready;
   logic tap_fire;
@@ -132,16 +141,49 @@ module mo_rx
     end
   end
 
-  assign link_rx_ready_o = in_ready && enable_q;
+  // LINK RUN
+  // A packet left open when the link layer stops is closed by a cut beat, which
+  // carries no data and ends the packet as cut short. The link is refused until
+  // the cut beat is in, so the next beat taken starts a packet. The cut is
+  // registered, which keeps the run input off the link ready and costs a cycle.
+  // The link layer moves no beat in that cycle, because its run output is still
+  // low then.
+  assign cut_start = !run_i && open_q;
+  assign link_rx_ready_o = in_ready && enable_q && !cut_q;
+  assign link_fire = link_rx_valid_i && link_rx_ready_o;
+  // The slice sees a link beat only once it is taken, because the link layer
+  // withdraws an offered beat when it is reset.
+  assign in_valid = cut_q || link_fire;
+  assign in_beat = cut_q ?
+      '{data: '0, last: 1'b1, cut: 1'b1}
+      : '{data: link_rx_data_i, last: link_rx_last_i, cut: 1'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      cut_q  <= 1'b0;
+    end else begin
+      if (cut_start) begin
+        open_q <= 1'b0;
+      end else if (link_fire) begin
+        open_q <= !link_rx_last_i;
+      end
+      if (cut_start) begin
+        cut_q <= 1'b1;
+      end else if (in_ready) begin
+        cut_q <= 1'b0;
+      end
+    end
+  end
 
   mo_skid #(
       .data_t(rx_beat_t)
   ) u_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (link_rx_valid_i && enable_q),
+      .in_valid_i (in_valid),
       .in_ready_o (in_ready),
-      .in_data_i  ('{data: link_rx_data_i, last: link_rx_last_i}),
+      .in_data_i  (in_beat),
       .out_valid_o(tap_valid),
       .out_ready_i(tap_ready),
       .out_data_o (tap_beat)
@@ -332,6 +374,26 @@ module mo_rx
   assert property (grant_push |-> grant_in_ready);
   tm_alone_a :
   assert property (tm_resp_valid_o |-> !err_valid_o && !late_o);
+
+  // Link run
+  logic in_mid_q;  // a beat of the packet entering the slice has gone in, and its last not
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_mid_q <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      in_mid_q <= !in_beat.last;
+    end
+  end
+
+  running_no_cut_a :
+  assert property (run_i && !cut_q |=> !cut_q);
+  cut_ends_packet_a :
+  assert property (in_valid && in_ready && in_beat.cut |-> in_mid_q);
+  cut_refuses_link_a :
+  assert property (cut_q |-> !link_rx_ready_o && !open_q);
+  cut_after_open_a :
+  assert property (cut_start |-> !cut_q);
 `endif
 
 endmodule

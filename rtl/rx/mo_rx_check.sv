@@ -161,6 +161,7 @@ module mo_rx_check
   logic                           wr_hit_rd;
   logic                           wr_hit_tag;
   logic                           wb_now;
+  logic                           din_wb_q;  // a passed Data In waits for its first payload beat
   logic                           wb_valid_q;  // second half of the write-back add
   tag_idx_t                       wb_idx_q;
   logic      [        LowWidth:0] wb_next_low_q;  // low half with its carry
@@ -384,7 +385,9 @@ module mo_rx_check
   end
 
   // DECISION
-  assign hdr_complete = (hdr_beat_q == LastHdrBeat);
+  // A cut beat carries nothing, so a cut in the fourth header beat's place
+  // leaves the header short.
+  assign hdr_complete = (hdr_beat_q == LastHdrBeat) && !beat_i.cut;
   assign hdr_last = beat_i.last;
   assign hands_over = resp_q || query_q || reject_q;
 
@@ -517,7 +520,7 @@ module mo_rx_check
   // A data segment that ends early or runs long releases the answer claim as soon
   // as it is seen at the tap, before the next header of the tag can be checked.
   assign body_fire = beat_fire_i && body_q;
-  assign body_bad = body_fire && ((body_rem_q == '0)
+  assign body_bad = body_fire && ((body_rem_q == '0) || beat_i.cut
                                    || (beat_i.last && body_rem_q != BeatCountWidth'(1)));
   assign first_bad = body_bad && !bad_seen_q;
   assign unclaim_valid_o = first_bad && pkt_claim_q;
@@ -568,13 +571,23 @@ module mo_rx_check
   // The new offset and remaining count are added in two halves on consecutive
   // cycles, because a 26-bit add does not fit one cycle beside its select. The
   // operands stay put until the next packet's beat 2, at least three cycles on.
-  assign wb_now = trigger_fire && write_back;
+  // A Data In writes back when its first payload beat is taken, and not at all
+  // when a cut beat comes in its place, because then it carries no data and is
+  // dropped like a header-only packet.
+  assign wb_now = (trigger_fire && write_back && !din_q)
+               || (din_wb_q && beat_fire_i && !beat_i.cut);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_valid_q <= 1'b0;
+      din_wb_q   <= 1'b0;
     end else begin
       wb_valid_q <= wb_now;
+      if (trigger_fire) begin
+        din_wb_q <= write_back && din_q;
+      end else if (beat_fire_i) begin
+        din_wb_q <= 1'b0;
+      end
     end
   end
 
@@ -738,6 +751,21 @@ module mo_rx_check
   assert property (wb_now |-> 32'(len_q) <= 32'(row_q.remaining));
   tm_unchecked_a :
   assert property (trigger_fire && tm_event |-> !late && !write_back && route == RouteDrop);
+
+  // Cut beats
+  cut_not_first_a :
+  assert property (beat_valid_i && beat_i.cut |-> beat_i.last && !hdr_beat0 && beat_i.data == '0);
+  cut_header_short_a :
+  assert property (trigger_fire && beat_i.cut |-> err_code == ErrRxMalformed && route == RouteDrop
+                   && !write_back && !answer && !tm_event);
+  cut_body_bad_a :
+  assert property (body_fire && beat_i.cut |-> body_bad);
+  din_wb_payload_a :
+  assert property (din_wb_q |-> body_q && body_rem_q == seg_beats_q);
+  din_wb_operands_a :
+  assert property (din_wb_q |-> $stable(row_q) && $stable(len_q));
+  din_wb_once_a :
+  assert property (din_wb_q && beat_fire_i |=> !din_wb_q);
 `endif
 
 endmodule

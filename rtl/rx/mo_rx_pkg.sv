@@ -27,6 +27,7 @@ package mo_rx_pkg;
   typedef struct packed {
     logic [LinkDataWidth-1:0] data;
     logic                     last;
+    logic                     cut;   // end of a packet that the link layer abandoned, no data
   } rx_beat_t;
 
   // PACKET ROUTING

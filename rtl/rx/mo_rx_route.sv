@@ -65,6 +65,14 @@ module mo_rx_route
   logic zero_cur;
   logic [2:0] hdr_beat_cur;
   logic route;
+  logic payload;  // Data In beat at the payload position
+  logic data_beat;  // payload beat handed to the DMA
+  logic first_data;  // first beat of a Data In
+  logic wait_next;  // payload beat that waits for the beat behind it
+  logic next_cut;  // the beat behind the head is a cut beat
+  logic more;  // a beat waits behind the head
+  logic payload_in;  // the first payload beat of a Data In at the head is buffered
+  logic payload_cut;  // and it is a cut beat
   logic hdr_push;
   logic early;
   logic ending_answer;
@@ -170,9 +178,21 @@ module mo_rx_route
   assign zero_cur = !first && rem_zero_q;
   assign hdr_beat_cur = first ? '0 : hdr_beat_q;
 
-  assign route = !zero_cur && (cmd.route == RouteRespBuf
-                               || (cmd.route == RouteData && hdr_beat_cur == PayloadBeat));
-  assign hdr_push = first && (cmd.route != RouteDrop);
+  // The DMA writes every payload beat it is handed, so a Data In starts its
+  // hand-over only once its first payload beat is buffered and carries data,
+  // and a payload beat that may not be the last one waits until the beat
+  // behind it is in. The hand-over then ends on the last beat that carried
+  // data when a cut beat follows.
+  assign payload = (cmd.route == RouteData) && (hdr_beat_cur == PayloadBeat);
+  assign data_beat = payload && !zero_cur && !beat.cut;
+  assign first_data = first && (cmd.route == RouteData);
+  assign wait_next = data_beat && !beat.last && !last_cur;
+  assign next_cut = beat_slot_q[beat_rd_q+1'b1].cut;
+  assign more = (beat_count_q[BeatPtrWidth:1] != '0);
+  assign payload_in = (beat_count_q > (BeatPtrWidth + 1)'(PayloadBeat));
+  assign payload_cut = beat_slot_q[beat_rd_q+BeatPtrWidth'(PayloadBeat)].cut;
+  assign route = (cmd.route == RouteRespBuf && !zero_cur) || data_beat;
+  assign hdr_push = first && (cmd.route == RouteRespBuf || (first_data && !payload_cut));
   assign early = beat.last && !last_cur && !zero_cur && cmd.check_len;
   assign ending_answer = beat.last && cmd.answer;
   assign ending_tm = beat.last && cmd.tm;
@@ -183,15 +203,17 @@ module mo_rx_route
   assign go = !pad_q && cmd_valid && beat_valid
            && (!hdr_push || hdr_ready_i)
            && (!route || out_ready_i)
+           && (!first_data || payload_in)
+           && (!wait_next || more)
            && !((ending_answer || ending_tm) && ans_hold_q);
   assign pad_go = pad_q && out_ready_i;
 
   // An answer cut short is finished with zero beats, so the response buffer gets
   // its full length. A Data In cut short ends its hand-over at the beat it ended on.
   assign start_pad = go && early && (cmd.route == RouteRespBuf);
-  assign cut_data = early && (cmd.route == RouteData);
+  assign cut_data = early && (cmd.route == RouteData) && !beat.cut;
   assign done = (go && beat.last && !start_pad) || (pad_go && rem_last_q);
-  assign malformed = pad_q || (cmd.check_len && (early || zero_cur));
+  assign malformed = pad_q || (cmd.check_len && (early || zero_cur || beat.cut));
 
   assign beat_pop = go;
   assign cmd_pop = done;
@@ -201,7 +223,7 @@ module mo_rx_route
   assign hdr_o = cmd.din_hdr;
   assign out_valid_o = (go && route) || pad_go;
   assign out_o.data = pad_q ? '0 : beat.data;
-  assign out_o.last = pad_q ? rem_last_q : (last_cur || cut_data);
+  assign out_o.last = pad_q ? rem_last_q : (last_cur || cut_data || (wait_next && next_cut));
   assign out_o.keep = (pad_q ? rem_last_q : last_cur) ? cmd.tail_keep : FullKeep;
   assign push_last = out_valid_o && out_ready_i && out_o.last;
 
@@ -361,6 +383,19 @@ module mo_rx_route
   assert property (hdr_valid_o |-> hdr_ready_i);
   out_ready_a :
   assert property (out_valid_o |-> out_ready_i);
+
+  // Cut beats
+  cut_carries_nothing_a :
+  assert property (go && beat.cut |-> !data_beat && (cmd.route != RouteRespBuf || beat.data == '0));
+  cut_ends_packet_a :
+  assert property (go && beat.cut |-> done || start_pad);
+  cut_malformed_a :
+  assert property (done && beat.cut && cmd.check_len |-> err_valid_o && err_o.code == ErrRxMalformed
+                   && !ans_load && !tm_resp_valid_o);
+  din_header_with_data_a :
+  assert property (hdr_valid_o && cmd.route == RouteData |-> first && payload_in && !payload_cut);
+  din_ends_before_cut_a :
+  assert property (go && wait_next && next_cut |-> out_valid_o && out_o.last);
 `endif
 
 endmodule

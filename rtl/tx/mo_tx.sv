@@ -57,7 +57,10 @@ module mo_tx
     output logic [LinkKeepWidth-1:0] link_tx_keep_o,
     output logic                     link_tx_last_o,
     output logic                     link_tx_valid_o,
-    input  logic                     link_tx_ready_i
+    input  logic                     link_tx_ready_i,
+
+    // Link layer running, registered at the top
+    input logic run_i
 );
 
 
@@ -539,8 +542,16 @@ module mo_tx
   tx_beat_t skid_q;
   logic     main_load;
   logic     offered_q;  // the beat in the output register was offered in the last cycle
+  logic     link_valid_q;
+  logic     link_fire;
+  logic     drain_q;  // the rest of an ended packet leaves here and is not offered
+  logic     drain_start;
+  logic     drain_end;
+  logic     drain_next;
+  logic     open_q;  // a beat of the packet on the link has been taken, and its last not
+  logic     main_valid_next;
 
-  assign main_load   = !main_valid_q || link_tx_ready_i;
+  assign main_load   = !main_valid_q || drain_q || link_tx_ready_i;
   assign push_ready  = !skid_valid_q;
   assign push_direct = !skid_valid_q && !main_valid_q;
 
@@ -550,13 +561,41 @@ module mo_tx
       skid_valid_q <= 1'b0;
       offered_q    <= 1'b0;
     end else begin
-      offered_q <= main_valid_q && !link_tx_ready_i;
+      offered_q    <= link_valid_q && !link_tx_ready_i;
+      main_valid_q <= main_valid_next;
       if (main_load) begin
-        main_valid_q <= skid_valid_q || push_fire;
         skid_valid_q <= 1'b0;
       end else if (push_fire) begin
         skid_valid_q <= 1'b1;
       end
+    end
+  end
+
+  assign main_valid_next = main_load ? (skid_valid_q || push_fire) : main_valid_q;
+
+  // LINK RUN
+  // While the link layer is not running, a packet that it has begun to take is
+  // ended here. Its remaining beats pass through the output register without
+  // being offered, so every event they carry still fires, and the drain stops
+  // after its last beat. A packet that the link has not begun stays offered.
+  assign link_fire = link_valid_q && link_tx_ready_i;
+  assign drain_start = !run_i && open_q;
+  assign drain_end = drain_q && main_valid_q && main_q.beat.last;
+  assign drain_next = drain_start || (drain_q && !drain_end);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      drain_q      <= 1'b0;
+      link_valid_q <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        open_q <= 1'b0;
+      end else if (link_fire) begin
+        open_q <= !main_q.beat.last;
+      end
+      drain_q      <= drain_next;
+      link_valid_q <= main_valid_next && !drain_next;
     end
   end
 
@@ -574,15 +613,19 @@ module mo_tx
   assign link_tx_data_o = main_q.beat.data;
   assign link_tx_keep_o = main_q.beat.keep;
   assign link_tx_last_o = main_q.beat.last;
-  assign link_tx_valid_o = main_valid_q;
+  assign link_tx_valid_o = link_valid_q;
 
   // COMMAND EVENTS
   // A command is sent from the first cycle its first beat is offered, accepted or not.
-  assign link_cmd_done = main_valid_q && link_tx_ready_i && main_q.cmd_last;
-  assign cmd_sent_valid_o = main_valid_q && main_q.cmd_first && !offered_q;
+  // Its last beat is done when the link takes it or the drain passes it. The tag
+  // select reads only registers, because the other done sources wait while the
+  // last beat of a command sits in the output register.
+  assign link_cmd_done = main_valid_q && main_q.cmd_last && (link_tx_ready_i || drain_q);
+  assign cmd_sent_valid_o = link_valid_q && main_q.cmd_first && !offered_q;
   assign cmd_sent_tag_o = main_q.tag;
   assign cmd_done_valid_o = link_cmd_done || head_drop || qry_end;
-  assign cmd_done_tag_o = link_cmd_done ? main_q.tag : head_drop ? ctx_head.tag : cur_tag_q;
+  assign cmd_done_tag_o = (main_valid_q && main_q.cmd_last) ? main_q.tag
+                        : head_drop ? ctx_head.tag : cur_tag_q;
   assign cmd_done_dropped_o = head_drop || (qry_end && !end_unsent_q);
 
   // LOCAL ANSWER
@@ -655,8 +698,10 @@ module mo_tx
   ));
   tm_req_stable_a :
   assert property (tm_req_valid_i && !tm_req_ready_o |=> tm_req_valid_i && $stable(tm_req_i));
+  // An open packet may be withdrawn while the link layer is not running.
   link_stable_a :
-  assert property (link_tx_valid_o && !link_tx_ready_i |=> link_tx_valid_o && $stable(
+  assert property (link_tx_valid_o && !link_tx_ready_i && !(!run_i && open_q) |=> link_tx_valid_o
+                   && $stable(
       {link_tx_data_o, link_tx_keep_o, link_tx_last_o}
   ));
 
@@ -706,6 +751,31 @@ module mo_tx
   assert property (skid_valid_q |-> !skid_q.cmd_first);
   sent_once_a :
   assert property (cmd_sent_valid_o && !link_tx_ready_i |=> !cmd_sent_valid_o);
+  sent_offered_a :
+  assert property (cmd_sent_valid_o |-> link_tx_valid_o);
+
+  // Link run
+  logic left_mid_q;  // a beat of the packet in the output register has left it
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_mid_q <= 1'b0;
+    end else if (main_valid_q && (link_tx_ready_i || drain_q)) begin
+      left_mid_q <= !main_q.beat.last;
+    end
+  end
+
+  valid_not_drained_a :
+  assert property (link_tx_valid_o == (main_valid_q && !drain_q));
+  running_no_drain_a :
+  assert property (run_i && !drain_q |=> !drain_q);
+  drain_whole_packet_a :
+  assert property (drain_q |-> !link_tx_valid_o && left_mid_q);
+  offer_continues_a :
+  assert property (link_tx_valid_o |-> left_mid_q == open_q);
+  drain_done_a :
+  assert property (drain_q && main_valid_q && main_q.cmd_last |-> cmd_done_valid_o
+                   && cmd_done_tag_o == main_q.tag);
 `endif
 
 endmodule
