@@ -109,7 +109,8 @@ module mo_fv_tx_bytes
       .link_tx_keep_o    (link_keep),
       .link_tx_last_o    (link_last),
       .link_tx_valid_o   (link_valid),
-      .link_tx_ready_i   (link_tx_ready_i)
+      .link_tx_ready_i   (link_tx_ready_i),
+      .run_i             (1'b1)
   );
 
   // RESET AND WATCHED BYTE
@@ -514,7 +515,8 @@ module mo_fv_tx_bytes
               && seg_q.length <= len_t'(65536)
               && {1'b0, seg_q.offset} + {1'b0, seg_q.length} <= {1'b0, MaxTransferBytes}));
 
-      // Output register
+      // Output register. The run input is tied high, so nothing is drained.
+      no_drain : assert (!u_tx.drain_q);
       register_count :
       assert (held_q == 2'(u_tx.main_valid_q) + 2'(u_tx.skid_valid_q)
               && (!u_tx.skid_valid_q || u_tx.main_valid_q));

@@ -29,7 +29,10 @@ module mo_ufshc
     input  logic [LinkKeepWidth-1:0] link_rx_keep_i,
     input  logic                     link_rx_last_i,
     input  logic                     link_rx_valid_i,
-    output logic                     link_rx_ready_o
+    output logic                     link_rx_ready_o,
+
+    output logic link_run_o,
+    input  logic link_run_i
 );
 
   // NETLIST
@@ -51,11 +54,13 @@ module mo_ufshc
       .link_rx_keep_i (link_rx_keep_i),
       .link_rx_last_i (link_rx_last_i),
       .link_rx_valid_i(link_rx_valid_i),
-      .link_rx_ready_o(link_rx_ready_o)
+      .link_rx_ready_o(link_rx_ready_o),
+      .link_run_o     (link_run_o),
+      .link_run_i     (link_run_i)
   );
 
   // CONTROL OUTPUTS
-  localparam int unsigned NumControls = 14 + Cfg.NumQueues;
+  localparam int unsigned NumControls = 15 + Cfg.NumQueues;
 
   logic [NumControls-1:0] controls;
 
@@ -74,6 +79,7 @@ module mo_ufshc
     link_tx_valid_o,
     link_tx_last_o,
     link_rx_ready_o,
+    link_run_o,
     irq_o
   };
 

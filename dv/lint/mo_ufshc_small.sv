@@ -42,7 +42,12 @@ module mo_ufshc_small
       .link_rx_keep_i (link_rx_keep_i),
       .link_rx_last_i (link_rx_last_i),
       .link_rx_valid_i(link_rx_valid_i),
-      .link_rx_ready_o(link_rx_ready_o)
+      .link_rx_ready_o(link_rx_ready_o),
+      // This build has no link layer beside it, so the link is always running.
+      // verilator lint_off PINCONNECTEMPTY
+      .link_run_o     (),
+      // verilator lint_on PINCONNECTEMPTY
+      .link_run_i     (1'b1)
   );
 
 endmodule

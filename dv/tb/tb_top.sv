@@ -58,7 +58,9 @@ module tb_top;
     .link_rx_keep_i(rx_keep),
     .link_rx_last_i(rx_last),
     .link_rx_valid_i(rx_valid),
-    .link_rx_ready_o(rx_ready)
+    .link_rx_ready_o(rx_ready),
+    .link_run_o(),
+    .link_run_i(1'b1)
   );
 
   // MODELS
