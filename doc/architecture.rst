@@ -124,8 +124,9 @@ types are in ``mo_pkg``.
      - ``cmd_sent`` in the first cycle the first beat of the tag's packet is
        offered on the link, whether or not it is accepted.
        ``cmd_done`` when the builder no longer holds an entry for the tag,
-       after the last beat or when the command is dropped because the tag is
-       aborting or answered (``dropped`` set, no ``cmd_sent``). For a Query
+       after the last beat (taken by the link or drained, see Transmit
+       output) or when the command is dropped because the tag is aborting or
+       answered (``dropped`` set, no ``cmd_sent``). For a Query
        write the last beat is the last data beat, and a Query write whose
        data read failed before it was sent gives ``cmd_done`` without
        ``dropped``.
@@ -208,6 +209,28 @@ Vectors of one bit per tag pass between owners and readers: ``live``,
 ``answered`` and ``aborting`` from recovery, ``busy`` from the DMA, and
 ``grant_held`` from the receive parser.
 
+Transmit output
+---------------
+
+Every beat of the transmit builder passes through an output register with a
+skid entry behind it, and ``link_tx_valid_o`` is a register of its own. The
+builder keeps an open flag, set by a beat that the link takes without last
+and cleared by one with last.
+
+When the registered run input is low while the open flag is set, the builder
+starts a drain. The output register then loads as if the link were ready, and
+its beats pass without being offered, so the packet units go on as usual and
+every event that a beat carries still fires. The last beat of a command or
+Query Request gives ``cmd_done``, and the beats of a Data Out segment are
+still taken from the RTT engine, which then releases the grant. The drain ends
+with the packet's last beat, and the next beat in the register is the first of
+a packet and is offered.
+
+The link ready already reaches the output register load and the last-beat
+test of ``cmd_done``. The drain only ORs a register into both, and the tag of
+``cmd_done`` is selected by registers alone, because the other sources of
+``cmd_done`` wait while a command's last beat sits in the register.
+
 Receive parser
 --------------
 
@@ -220,11 +243,53 @@ three stages:
   tag's receive table row on the first beat and decide the packet on beat 2,
   or on its last beat if it is shorter. A decision pushes one record into the
   command buffer, and an RTT that passes also pushes one grant, in the same
-  cycle.
+  cycle. The table write-back of an RTT follows its decision, and that of a
+  Data In follows its first payload beat.
 - The router pairs each decision with its beats, which wait in an 8-entry beat
   buffer while the header is checked. It hands Data In payload and whole answer
   packets to the DMA, and it sends the answer, task management and error events
-  at the packet's last beat.
+  at the packet's last beat. A Data In hands its header over once its first
+  payload beat is in the beat buffer.
+
+Link run
+~~~~~~~~
+
+The parser keeps an open flag on the link side of the input slice. When the
+registered run input is low while the flag is set, a cut register is set, the
+link ready falls, and the slice takes a cut beat (zero data, last set, marked
+as a cut) as soon as it has room. The link stays refused until then, so the
+next beat taken starts a packet. The cut register keeps the run input off the
+link ready.
+
+Further on, a cut beat counts as a beat that carries nothing:
+
+- In the place of a header beat it leaves the header short.
+- In the data segment it ends the body early or runs past it, which releases
+  the answer claim as any framing fault does.
+- The router routes a cut beat of an answer as a zero beat, which starts the
+  padding of the response buffer, and never hands one over as Data In payload.
+
+The DMA writes every beat that it is handed, so the router must know whether a
+Data In payload beat is the last one before it hands it over. A payload beat
+that is neither marked last nor the last by count waits in the beat buffer
+until the beat behind it is in, and it goes out marked last when that beat is
+a cut. While beats stream the buffer holds more than one beat, so the wait
+costs no throughput. A cut in the place of the first payload beat hands
+nothing over, and the checks then drop the write-back that the first payload
+beat would have made, so the expected offset stays where it was.
+
+The unit testbench in ``dv/unit/run`` drives the transmit builder and the
+receive parser alone against a link layer that is reset for one to three
+cycles, with its run output registered as the top level does it. Its checks
+follow Link streams and the 0x15 notes of the interface specification:
+
+- A Data Out, a Command, a Task Management Request and a Query write ended in
+  mid-packet are followed by whole packets, their command events still come
+  and their segment data is still taken. A packet not yet begun is sent whole.
+- A Data In ended after some data beats, or after its header, a Response ended
+  in its header or in its sense data, and a reset between packets give the
+  hand-overs, errors and answers that the specification gives. One case holds
+  the DMA ready low across the cut.
 
 Answer order
 ~~~~~~~~~~~~

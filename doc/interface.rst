@@ -32,6 +32,16 @@ after reset is a normal cycle in which any port may be used. Reset clears
 every register to its reset value, drops every command in flight and returns
 every tag to the free list. There is no other reset domain.
 
+A reset of the engine ends both link streams where they stand. No further beat
+of a packet in progress is offered or taken, and the link layer learns of the
+reset from ``link_run_o``, which it must take as the end of any packet in
+progress on either stream. ``link_run_o`` is a register that ``rst_ni`` clears
+and that every rising edge of ``clk_i`` with ``rst_ni`` high sets, so it is low
+during reset and until the first such edge, while neither link stream moves.
+The link layer can be reset alone, and ``link_run_i`` low tells the engine to
+end the packets that the link layer has left open, as described under Link
+streams.
+
 Ports
 -----
 
@@ -72,6 +82,15 @@ Ports
      - in
      - 64 + 8 + 1
      - receive stream from the link layer, one UPIU per packet
+   * - ``link_run_o``
+     - out
+     - 1
+     - low while the engine is in reset, to the link layer's run input
+   * - ``link_run_i``
+     - in
+     - 1
+     - the link layer's run output, tied high where no link layer can be
+       reset apart from the engine
 
 The AXI and AXI4-Lite ports are request and response structs passed as type
 parameters. Their default types (``mo_pkg::axi_req_t``, ``axi_rsp_t``,
@@ -91,6 +110,31 @@ low, and may drop valid between beats of one packet.
 
 On the receive stream the engine takes byte validity from the header's data
 segment length and does not check ``keep``.
+
+A packet is open on a stream from the cycle in which one of its beats is taken
+until its last beat is taken. The engine registers ``link_run_i`` once, and in
+every cycle in which the registered copy is low it ends the open packets:
+
+- Transmit. The engine offers none of the remaining beats of the open packet.
+  It passes them on internally and treats the packet as sent in full. A
+  Command, Query Request or NOP OUT then waits for its answer, a Data Out
+  segment counts as sent within its grant, and a Task Management Request
+  waits for its answer or its timeout. The next beat offered is the first beat
+  of a packet, and it follows once the remaining beats have passed, which for
+  Data Out means once their data has been read. A packet of which no beat has
+  been taken stays offered and is sent whole later.
+- Receive. The open packet is ended as cut short, as if a last beat carrying no
+  bytes had come right after the beats already taken, and it is handled as
+  error 0x15 in the error table. It is never well formed, because that beat
+  either comes before the header and data segment are complete or runs past
+  them. The next beat taken is the first beat of a packet.
+
+The copy lags ``link_run_i`` by one cycle, so the link layer must take and
+offer no beat in the cycle after the first rising edge at which ``link_run_i``
+is sampled low. A link layer meets this when its run output is a register like
+``link_run_o`` and it moves no beat while that output is low. From the cycle
+after that one, the engine may drop ``link_tx_valid_o`` of an open packet
+while ``link_tx_ready_i`` is low.
 
 Header encoding
 ---------------
@@ -757,8 +801,8 @@ is also logged in ERR_LOG.
        NOP IN for a SCSI command)
      - same
      - 0x16
-   * - packet ending before its header or data segment is complete, or
-       running past it
+   * - packet ending before its header or data segment is complete,
+       running past it, or ended by ``link_run_i`` (see Link streams)
      - packet dropped up to its last beat, error on the command if it named
        a live one. A Data In cut short writes only the bytes it carried
      - 0x15
@@ -809,8 +853,11 @@ An answer cut short writes its response buffer padded with zeros and does not
 answer the command. A Data In cut short writes the bytes of the beats it
 carried and no host byte past them. It still moves the expected offset by its
 full length, and the receive stream is held for at most the one AXI burst in
-flight. Errors are logged at the packet's last beat, in packet order, and
-for a receive error that names no tag the log's tag field holds header byte 3.
+flight. A Data In ended by ``link_run_i`` before its first data beat carries no
+bytes, so it is dropped like a header without its data segment and does not
+move the expected offset. Errors are logged at the packet's last beat, in
+packet order, and for a receive error that names no tag the log's tag field
+holds header byte 3.
 
 A Data In or RTT dropped by a check does not move the command's expected
 offset. AXI data and scatter list errors are logged by the DMA (source 2),

@@ -148,7 +148,9 @@ first two, and took over 9 minutes for the allocator with recovery attached.
   fields, the remaining beat count of the segment channel and the count of
   watched bytes owed to the packet state of the builder and to the last
   segment taken. Two more place the followed beat in the register or its skid
-  entry.
+  entry. The run input is held high, so no packet is drained, and one more
+  invariant states that. The drain of a packet that the link layer stopped is
+  covered by simulation (``dv/unit/run``).
 - ``cpl_once`` counts, for every tag, its appearances in the pick and link
   stages, the two pending lists, the flight queue and the acknowledgement
   stage, and requires exactly one for a taken tag and none otherwise. Task
