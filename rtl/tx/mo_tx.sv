@@ -540,6 +540,11 @@ module mo_tx
   // is empty, so the link ready, which arrives late, does not reach the pick.
   logic     skid_valid_q;
   tx_beat_t skid_q;
+  // The wide selects of the output register read their own copy of the skid
+  // valid bit. Without the keep, synthesis joins the copies and the pushes and
+  // picks wait behind the buffers of those selects.
+  (* keep *)
+  logic     skid_sel_q;
   logic     main_load;
   logic     offered_q;  // the beat in the output register was offered in the last cycle
   logic     link_valid_q;
@@ -559,14 +564,17 @@ module mo_tx
     if (!rst_ni) begin
       main_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
+      skid_sel_q   <= 1'b0;
       offered_q    <= 1'b0;
     end else begin
       offered_q    <= link_valid_q && !link_tx_ready_i;
       main_valid_q <= main_valid_next;
       if (main_load) begin
         skid_valid_q <= 1'b0;
+        skid_sel_q   <= 1'b0;
       end else if (push_fire) begin
         skid_valid_q <= 1'b1;
+        skid_sel_q   <= 1'b1;
       end
     end
   end
@@ -603,9 +611,9 @@ module mo_tx
   // not wait for link ready. It is only read once its valid bit is set.
   always_ff @(posedge clk_i) begin
     if (main_load) begin
-      main_q <= skid_valid_q ? skid_q : push_beat;
+      main_q <= skid_sel_q ? skid_q : push_beat;
     end
-    if (!skid_valid_q) begin
+    if (!skid_sel_q) begin
       skid_q <= push_beat;
     end
   end
@@ -740,6 +748,8 @@ module mo_tx
   assert property (pick_cmd |=> ctx_valid && $stable(ctx_head));
   skid_only_when_full_a :
   assert property (skid_valid_q |-> main_valid_q);
+  skid_copy_a :
+  assert property (skid_sel_q == skid_valid_q);
 
   // A command's first beat is offered in the cycle after its pick, and reported then.
   command_offered_next_a :
