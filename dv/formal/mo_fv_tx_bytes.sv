@@ -519,7 +519,8 @@ module mo_fv_tx_bytes
       no_drain : assert (!u_tx.drain_q);
       register_count :
       assert (held_q == 2'(u_tx.main_valid_q) + 2'(u_tx.skid_valid_q)
-              && (!u_tx.skid_valid_q || u_tx.main_valid_q));
+              && (!u_tx.skid_valid_q || u_tx.main_valid_q)
+              && u_tx.skid_sel_q == u_tx.skid_valid_q);
       if (armed_q) begin
         watch_held : assert (ahead_q < held_q);
         if (ahead_q == '0) begin
