@@ -229,7 +229,10 @@ a packet and is offered.
 The link ready already reaches the output register load and the last-beat
 test of ``cmd_done``. The drain only ORs a register into both, and the tag of
 ``cmd_done`` is selected by registers alone, because the other sources of
-``cmd_done`` wait while a command's last beat sits in the register.
+``cmd_done`` wait while a command's last beat sits in the register. The wide
+selects of the output register read their own copy of the skid valid bit,
+which carries a keep attribute, so the pushes and the packet picks do not wait
+behind the buffers of those selects.
 
 Receive parser
 --------------
