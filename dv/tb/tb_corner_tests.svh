@@ -25,12 +25,12 @@
   // leaves the engine a few cycles to log what it saw.
   task wait_delivered(int unsigned max_cycles = 200000);
     int unsigned cycles = 0;
-    while (device.delivered != device.pushed && cycles < max_cycles) begin
+    while (device.delivered + device.cut != device.pushed && cycles < max_cycles) begin
       @(negedge vif.clk);
       cycles++;
     end
-    tb_log::check(device.delivered == device.pushed, $sformatf("%0d device packets still queued after %0d cycles",
-                                                               device.pushed - device.delivered, max_cycles));
+    tb_log::check(device.delivered + device.cut == device.pushed, $sformatf("%0d device packets still queued after %0d cycles",
+                                                                            device.pushed - device.delivered - device.cut, max_cycles));
     repeat (30) @(negedge vif.clk);
   endtask
 

@@ -5,6 +5,8 @@ interface tb_ctl_if (
   mo_pkg::axil_req_t axil_req;
   mo_pkg::axil_rsp_t axil_rsp;
   logic [tb_top_pkg::MaxQueues-1:0] irq;
+  logic link_run;                            // the engine's run output
+  bit engine_reset_only;                     // link models stay out of the next reset
 
   int unsigned writes_open;
   int unsigned reads_open;

@@ -26,6 +26,7 @@ class tb_dev_task;
   int unsigned sent;                         // Data In bytes sent
   int unsigned granted;                      // bytes granted by RTT
   int unsigned received;                     // Data Out bytes received
+  int unsigned lost;                         // of those, bytes of Data Out cut by a link reset
   int unsigned grant_end[$];                 // open grants, oldest first
   int unsigned grant_index;
   tb_upiu answer;

@@ -24,6 +24,7 @@ class tb_device;
   tb_cmd nop_waiting[$];                     // NOP OUT carries no serial, so they are matched in order
   longint unsigned pushed;
   longint unsigned delivered;
+  longint unsigned cut;                      // packets a link reset ended before their last beat
   tb_cmd plans[int];
   local bit [7:0] storage[longint unsigned];
   tb_rng rng;
@@ -64,6 +65,7 @@ class tb_device;
     foreach (tm_last_seq[s]) tm_last_seq[s] = -1;
     pushed = 0;
     delivered = 0;
+    cut = 0;
   endfunction
 
   function void register(tb_cmd cmd);
@@ -78,6 +80,12 @@ class tb_device;
 
   function tb_dev_task find(tb_cmd cmd);
     foreach (live[tag]) if (live[tag].cmd == cmd) return live[tag];
+    return null;
+  endfunction
+
+  function tb_dev_task task_of(int tag);
+    if (live.exists(tag)) return live[tag];
+    if (answered.exists(tag)) return answered[tag];
     return null;
   endfunction
 
@@ -601,8 +609,25 @@ class tb_device;
       write_storage(task_state.lun, base + longint'(position), value);
     end
     task_state.received += length;
-    cmd.data_out_bytes = task_state.received;
+    cmd.data_out_bytes = task_state.received - task_state.lost;
     if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
+  endfunction
+
+  // LINK RESETS
+  // The engine counts a Data Out cut by a link reset as sent, so the device
+  // takes the next segment of the grant where the cut one would have ended.
+  function void data_out_cut(tb_upiu header);
+    tb_dev_task task_state = task_of(int'(header.tag()));
+    int unsigned length = header.segment_length();
+    if (task_state == null || task_state.grant_end.size() == 0 || header.word2() != task_state.received) return;
+    if (task_state.received + length > task_state.grant_end[0]) return;
+    task_state.received += length;
+    task_state.lost += length;
+    if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
+  endfunction
+
+  function void packet_dropped(tb_upiu upiu);
+    cut++;
   endfunction
 
   // TO THE HOST

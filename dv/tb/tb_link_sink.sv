@@ -5,7 +5,9 @@ module tb_link_sink (
   input  logic [7:0]  keep_i,
   input  logic        last_i,
   input  logic        valid_i,
-  output logic        ready_o
+  output logic        ready_o,
+  input  logic        run_i,
+  output logic        run_o
 );
   import tb_top_pkg::*;
 
@@ -37,15 +39,26 @@ module tb_link_sink (
     packet.bytes.delete();
   endfunction
 
+  // The open packet ends when the engine is in reset or the link model plays
+  // its own reset, and the engine may then withdraw its beat.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_o <= 1'b0;
+      run_o <= 1'b0;
       held = 1'b0;
       packet = new();
       packet.bytes.delete();
     end else begin
       if (rng == null) rng = new(g_cfg.seed, 21);
       if ($isunknown(valid_i)) tb_log::error("link tx: valid is unknown");
+      if (run_i !== 1'b1 || !run_o) begin
+        held = 1'b0;
+        if (packet.bytes.size() > 0) begin
+          if (g_link_run != null) g_link_run.tx_cut(packet, run_i !== 1'b1);
+          packet = new();
+          packet.bytes.delete();
+        end
+      end
       if (held && (valid_i !== 1'b1 || data_i !== held_data || keep_i !== held_keep || last_i !== held_last))
         tb_log::error("link tx: valid dropped or beat changed while ready was low");
 
@@ -63,7 +76,8 @@ module tb_link_sink (
       held_data = data_i;
       held_keep = keep_i;
       held_last = last_i;
-      ready_o <= rng.chance(g_cfg.tx_ready_percent);
+      ready_o <= rng.chance(g_cfg.tx_ready_percent) && run_i === 1'b1 && !(g_link_run != null && g_link_run.stop);
+      run_o <= !(g_link_run != null && g_link_run.low);
     end
   end
 endmodule

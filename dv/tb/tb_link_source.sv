@@ -5,7 +5,9 @@ module tb_link_source (
   output logic [7:0]  keep_o,
   output logic        last_o,
   output logic        valid_o,
-  input  logic        ready_i
+  input  logic        ready_i,
+  input  logic        run_i,
+  output logic        run_o
 );
   import tb_top_pkg::*;
 
@@ -22,15 +24,20 @@ module tb_link_source (
     return (upiu.bytes.size() + 7) / 8;
   endfunction
 
+  // A reset of the engine, or the link model playing its own, ends the open
+  // packet and drops its remaining beats. A packet with no beat taken is kept
+  // and offered whole later.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
       data_o <= '0;
       keep_o <= '0;
       last_o <= 1'b0;
+      run_o <= 1'b0;
       packet = null;
       if (g_device != null) g_device.reset();
     end else begin
+      bit quiet;
       cycle++;
       if (rng == null) rng = new(g_cfg.seed, 31);
       if ($isunknown(ready_i)) tb_log::error("link rx: ready is unknown");
@@ -47,14 +54,22 @@ module tb_link_source (
         end
       end
 
+      if ((run_i !== 1'b1 || !run_o) && packet != null && beat > 0) begin
+        if (g_link_run != null) g_link_run.rx_cut(packet, beat, run_i !== 1'b1);
+        g_device.packet_dropped(packet);
+        packet = null;
+      end
+      quiet = run_i !== 1'b1 || (g_link_run != null && g_link_run.stop);
+
       g_device.tick(cycle);
       if (packet == null && g_device.out_q.size() > 0) begin
         packet = g_device.out_q.pop_front();
         beat = 0;
       end
+      if (g_link_run != null) g_link_run.rx_packet = packet;
 
       if (!(valid_o && !ready_i)) begin
-        if (packet != null && !rng.chance(g_cfg.rx_gap_percent)) begin
+        if (packet != null && !quiet && !rng.chance(g_cfg.rx_gap_percent)) begin
           int unsigned total;
           int unsigned tail;
           logic [63:0] data;
@@ -69,7 +84,10 @@ module tb_link_source (
         end else begin
           valid_o <= 1'b0;
         end
+      end else if (run_i !== 1'b1 || (g_link_run != null && g_link_run.low)) begin
+        valid_o <= 1'b0;
       end
+      run_o <= !(g_link_run != null && g_link_run.low);
     end
   end
 endmodule

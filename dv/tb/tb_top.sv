@@ -20,6 +20,8 @@ module tb_top;
   logic rx_last;
   logic rx_valid;
   logic rx_ready;
+  logic dut_link_run_in;
+  logic dut_link_run_out;
   logic [Cfg.NumQueues-1:0] irq;
   logic [63:0] device_tx_data;
   logic [7:0] device_tx_keep;
@@ -31,8 +33,14 @@ module tb_top;
   logic device_rx_last;
   logic device_rx_valid;
   logic device_rx_ready;
+  logic link_rst_n;
+  logic model_run;
+  logic sink_run;
+  logic source_run;
 
   assign rst_n = ctl.rst_n;
+  assign link_rst_n = rst_n || ctl.engine_reset_only;
+  assign ctl.link_run = dut_link_run_out;
   assign ctl.irq = MaxQueues'(irq);
 
   // CLOCK
@@ -58,7 +66,9 @@ module tb_top;
     .link_rx_keep_i(rx_keep),
     .link_rx_last_i(rx_last),
     .link_rx_valid_i(rx_valid),
-    .link_rx_ready_o(rx_ready)
+    .link_rx_ready_o(rx_ready),
+    .link_run_o(dut_link_run_out),
+    .link_run_i(dut_link_run_in)
   );
 
   // MODELS
@@ -71,22 +81,26 @@ module tb_top;
 
   tb_link_sink u_sink (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(link_rst_n),
     .data_i(device_tx_data),
     .keep_i(device_tx_keep),
     .last_i(device_tx_last),
     .valid_i(device_tx_valid),
-    .ready_o(device_tx_ready)
+    .ready_o(device_tx_ready),
+    .run_i(model_run),
+    .run_o(sink_run)
   );
 
   tb_link_source u_source (
     .clk_i(clk),
-    .rst_ni(rst_n),
+    .rst_ni(link_rst_n),
     .data_o(device_rx_data),
     .keep_o(device_rx_keep),
     .last_o(device_rx_last),
     .valid_o(device_rx_valid),
-    .ready_i(device_rx_ready)
+    .ready_i(device_rx_ready),
+    .run_i(model_run),
+    .run_o(source_run)
   );
 
   // LINK BETWEEN ENGINE AND DEVICE
@@ -127,6 +141,21 @@ module tb_top;
   assign device_rx_ready = rx_ready;
 `endif
 
+  // LINK RUN
+  // Over the link the engine's run output goes to the link block, and the
+  // models at the device end keep their run input high.
+`ifdef TB_OVER_LINK
+  assign model_run = 1'b1;
+`else
+  assign model_run = dut_link_run_out;
+  assign dut_link_run_in = sink_run && source_run;
+
+  always @(negedge clk) begin
+    if (g_link_run != null)
+      g_link_run.step(tx_valid, tx_ready, tx_data, tx_last, rx_valid, rx_ready, rx_last, dut_link_run_out);
+  end
+`endif
+
   // RESET AND INTERRUPT CHECKS
   // While reset is low no port may offer or accept a transfer.
   always @(posedge clk) begin
@@ -144,6 +173,17 @@ module tb_top;
       else if ((MaxQueues'(irq) & ~g_irq_allowed) != '0)
         tb_log::error($sformatf("irq: interrupt 0x%08x on a CQ without IRQ_ENABLE", irq));
     end
+  end
+
+  // The run output is low in reset and high from the first cycle after it.
+  bit reset_seen = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || reset_seen) begin
+      if (dut_link_run_out !== 1'b0) tb_log::error("reset: link_run_o is not low in reset or at the edge that ends it");
+    end else if (dut_link_run_out !== 1'b1) begin
+      tb_log::error("reset: link_run_o is not high after reset");
+    end
+    reset_seen = rst_n !== 1'b1;
   end
 
   // PORT MONITOR
@@ -175,11 +215,15 @@ module tb_top;
     tb_tm_tests recovery;
 
     ctl.rst_n = 1'b1;
+    ctl.engine_reset_only = 1'b0;
     ctl.axil_req = '0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     tb_log::verbose = $test$plusargs("VERBOSE");
     g_cfg = new(seed);
+`ifndef TB_OVER_LINK
+    g_link_run = new(seed);
+`endif
     if (name == "rw_random" || name == "rw_one_queue") g_cfg.watchdog_cycles = 3_000_000;
 `ifdef TB_OVER_LINK
     // The perf tests assert the engine's own latency and throughput, which the

@@ -80,6 +80,7 @@ package tb_top_pkg;
   typedef class tb_mem;
   typedef class tb_device;
   typedef class tb_perf_monitor;
+  typedef class tb_link_run;
 
   // Shared with the bus and link models
   tb_cfg g_cfg;
@@ -87,6 +88,7 @@ package tb_top_pkg;
   tb_device g_device;
   bit [MaxQueues-1:0] g_irq_allowed;
   tb_perf_monitor g_perf_monitor;
+  tb_link_run g_link_run;                    // plain build only
 
   `include "tb_rng.svh"
   `include "tb_log.svh"
@@ -101,6 +103,7 @@ package tb_top_pkg;
   `include "tb_cmd.svh"
   `include "tb_dev_task.svh"
   `include "tb_device.svh"
+  `include "tb_link_run.svh"
   `include "tb_axi_burst.svh"
   `include "tb_axil_drv.svh"
   `include "tb_model.svh"
