@@ -64,6 +64,47 @@ class tb_model;
     return engine_answer.exists(cmd.serial);
   endfunction
 
+  // LINK RESETS
+  // A receive packet that the run input ends is cut short (0x15) and a
+  // transmit packet is counted as sent. The first error of a command wins.
+  static function void note_error(tb_cmd cmd, bit [7:0] code);
+    if (cmd.expected_error == 8'h00) cmd.expected_error = code;
+  endfunction
+
+  // The device never gets the cut bytes, and the command records no error.
+  function void data_out_cut(tb_cmd cmd, int unsigned length);
+    cmd.expected_transfer -= length;
+  endfunction
+
+  // Bytes past the beats carried keep their old values, and the expected
+  // offset still moves by the declared length.
+  function void data_in_cut(tb_cmd cmd, tb_upiu packet, int unsigned beats);
+    int unsigned offset = packet.word2();
+    int unsigned length = packet.segment_length();
+    int unsigned carried = cut_data_bytes(packet, beats);
+    for (int unsigned i = carried; i < length; i++) cmd.read_data[offset + i] = tb_mem::background(cmd.address_of(offset + i));
+    note_error(cmd, 8'h15);
+  endfunction
+
+  // The answer does not answer its command.
+  function void answer_cut(tb_cmd cmd);
+    note_error(cmd, 8'h15);
+  endfunction
+
+  // Response buffer after an answer cut short, as far as its declared length
+  // reaches: the bytes carried, then zeros
+  function void cut_answer_image(tb_cmd cmd, tb_upiu packet, int unsigned beats, output bit [7:0] image[$]);
+    int unsigned declared = HeaderBytes + packet.segment_length();
+    image.delete();
+    for (int unsigned i = 0; i < cmd.desc.response_length && i < declared; i++)
+      image.push_back(i < 8 * beats ? packet.bytes[i] : 8'h00);
+  endfunction
+
+  static function int unsigned cut_data_bytes(tb_upiu packet, int unsigned beats);
+    int unsigned carried = beats > HeaderBytes / 8 ? 8 * (beats - HeaderBytes / 8) : 0;
+    return carried < packet.segment_length() ? carried : packet.segment_length();
+  endfunction
+
   // EXPECTED ENTRY
   function void predict(tb_cmd cmd, output bit [7:0] status, output bit [7:0] response,
                         output bit [7:0] flags, output bit [31:0] residual);
