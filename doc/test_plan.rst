@@ -190,6 +190,72 @@ These tests reach cover points that the tests above leave out.
        and the data of the oldest read of its ID, no read left open, every
        Data Out byte, every entry and the memory image
 
+Link resets
+-----------
+
+The engine and the link layer can be reset apart, and each tells the other
+through its run output. In the plain testbench the link models play the link
+layer's side: they drive ``link_run_i`` (high unless a test resets the link)
+and read ``link_run_o``. A link reset is played the way the link block
+behaves. The models stop taking and offering beats, hold the run input low
+for 2 to 6 cycles, drop the rest of the open packet in each direction, and
+move nothing in the cycle after. When ``link_run_o`` is low they drop the open
+packets as well and keep whole every packet of which no beat was taken. Over
+the link (``TB_OVER_LINK``) the link blocks drive the run signals instead, and
+these tests are refused.
+
+Every test checks that ``link_run_o`` is low in reset and high from the first
+cycle after it. After a transmit packet is cut, the first beat the engine
+offers from the second cycle of the low run input on must start a UPIU, and
+no remaining data beat of a cut Data Out may be offered for the rest of the
+test. The engine may take one cycle to see its run input, so the first cycle
+is not checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``link_cut_data_out``
+     - a 16 KiB grant whose first 8 KiB Data Out segment loses its link
+       after 190 to 210 beats, a second write granted alongside, then ten
+       mixed commands
+     - no remaining beat of the cut segment offered, the next beat offered
+       starts a UPIU, the second segment whole at offset 8,192, the write
+       completed by the device's answer with error 0 after the device got
+       8,192 bytes, later packets whole, nothing logged
+   * - ``link_cut_data_in``
+     - a 16 KiB Data In cut at a random beat with another read's Data In
+       right behind it, then a 4 KiB Data In for a tag that is not live cut
+       in its data segment
+     - 0x15 logged and in the read's entry, the bytes of the beats carried
+       written and none past them, the next Data In of the read taken at the
+       offset after the declared length, the packet behind each cut parsed
+       as its own, the stray packet counted as late traffic with nothing
+       logged
+   * - ``link_cut_response``
+     - a 52-byte CHECK CONDITION Response cut after 4 to 6 beats with a
+       TEST UNIT READY's Response right behind it, then the whole Response
+     - the 48-byte response buffer holding the beats carried and zeros, the
+       command not answered by the cut packet, the Response behind it
+       completing its own command, 0x15 logged and in the entry
+   * - ``engine_reset_alone``
+     - the engine reset for 3 to 20 cycles while a Data Out and a Data In
+       are open and the link models stay up, a register write and read in
+       the first cycle after reset, then 12 reads and writes
+     - ``link_run_o`` low in reset and high in the first cycle after, both
+       open packets dropped at the link, every packet the link held
+       delivered whole and counted in LATE_COUNT with nothing logged, the
+       first beat after the reset starting a UPIU, later traffic clean
+   * - ``link_run_idle``
+     - link resets of 2 to 6 cycles every 20 to 300 cycles, each at a
+       moment with no packet open, during 24 mixed commands with 60%
+       transmit ready and 20% receive gaps
+     - no packet cut, every entry and the memory image, no error or late
+       packet, at least 20 resets with some over a first beat offered and
+       not taken and some over a packet waiting at the link
+
 Cover points
 ------------
 

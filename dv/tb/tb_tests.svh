@@ -53,6 +53,7 @@ class tb_tests;
         bit found;
         run_path(name, found);
         if (!found) run_cover(name, found);
+        if (!found) run_link_reset(name, found);
         if (!found) tb_log::error($sformatf("unknown test %s", name));
       end
     endcase
@@ -471,4 +472,5 @@ class tb_tests;
 
   `include "tb_corner_tests.svh"
   `include "tb_cover_tests.svh"
+  `include "tb_link_reset_tests.svh"
 endclass
