@@ -206,10 +206,10 @@ these tests are refused.
 
 Every test checks that ``link_run_o`` is low in reset and high from the first
 cycle after it. After a transmit packet is cut, the first beat the engine
-offers from the second cycle of the low run input on must start a UPIU, and
-no remaining data beat of a cut Data Out may be offered for the rest of the
-test. The engine may take one cycle to see its run input, so the first cycle
-is not checked.
+offers from the third cycle of the low run input on must start a UPIU, and no
+remaining data beat of a cut Data Out may be offered for the rest of the test.
+The engine registers its run input and may hold its last beat until its copy
+is low, so the first two cycles are not checked.
 
 .. list-table::
    :header-rows: 1
@@ -226,14 +226,15 @@ is not checked.
        completed by the device's answer with error 0 after the device got
        8,192 bytes, later packets whole, nothing logged
    * - ``link_cut_data_in``
-     - a 16 KiB Data In cut at a random beat with another read's Data In
-       right behind it, then a 4 KiB Data In for a tag that is not live cut
-       in its data segment
-     - 0x15 logged and in the read's entry, the bytes of the beats carried
-       written and none past them, the next Data In of the read taken at the
-       offset after the declared length, the packet behind each cut parsed
-       as its own, the stray packet counted as late traffic with nothing
-       logged
+     - a 16 KiB Data In cut at a random data beat with another read's Data
+       In right behind it, a Data In of the other read cut right after its
+       header and sent again, then a 4 KiB Data In for a tag that is not
+       live cut in its data segment
+     - 0x15 logged and in both reads' entries, the bytes of the beats
+       carried written and none past them, the next Data In taken at the
+       offset after the declared length, or at the same offset after the
+       header-only cut, the packet behind each cut parsed as its own, the
+       stray packet counted as late traffic with nothing logged
    * - ``link_cut_response``
      - a 52-byte CHECK CONDITION Response cut after 4 to 6 beats with a
        TEST UNIT READY's Response right behind it, then the whole Response

@@ -626,6 +626,14 @@ class tb_device;
     if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
   endfunction
 
+  // A Data In that the engine dropped without moving its offset, which must
+  // be the last one made for the task
+  function void take_back_data_in(tb_dev_task task_state, tb_upiu upiu);
+    int unsigned length = upiu.segment_length();
+    task_state.sent -= length;
+    repeat (length) void'(task_state.cmd.read_data.pop_back());
+  endfunction
+
   function void packet_dropped(tb_upiu upiu);
     cut++;
   endfunction

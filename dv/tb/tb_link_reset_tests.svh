@@ -111,9 +111,11 @@
   endtask
 
   // DATA IN CUT BY A LINK RESET
-  // A 16 KiB Data In loses its link at a random beat with another read's Data
-  // In right behind it. Then a Data In for a tag that is not live is cut,
-  // which is late traffic because its header is whole.
+  // A 16 KiB Data In loses its link at a random data beat with another
+  // read's Data In right behind it. The other read's next Data In is cut
+  // right after its header, which leaves its offset alone, so it is sent
+  // again. Last, a Data In for a tag that is not live is cut, which is late
+  // traffic because its header is whole.
   task link_cut_data_in();
     tb_cmd cut_cmd;
     tb_cmd other;
@@ -123,7 +125,8 @@
     tb_upiu stray;
     tb_link_cut cut;
     bit [7:0] free_tag = 8'd200;
-    int unsigned cut_beats = rng.range(HeaderBytes / 8, HeaderBytes / 8 + 16384 / 8 - 1);
+    bit moved;
+    int unsigned cut_beats = rng.range(HeaderBytes / 8 + 1, HeaderBytes / 8 + 16384 / 8 - 1);
 
     need_link_models();
     directed_setup();
@@ -145,16 +148,31 @@
     cut = g_link_run.rx_cuts[0];
     tb_log::check(cut.packet == packet && cut.beats == cut_beats && !cut.engine_reset,
                   $sformatf("link_cut_data_in: cut after %0d beats of %s, planned %0d", cut.beats, cut.packet.describe(), cut_beats));
-    model.data_in_cut(cut_cmd, packet, cut.beats);
+    moved = model.data_in_cut(cut_cmd, packet, cut.beats);
+    tb_log::check(moved, "link_cut_data_in: the model left the offset after a cut past a data beat");
     wait_delivered();
     expect_log(8'h15, cut_task.tag, 1, 1, "a Data In cut by a link reset");
+
+    packet = device.make_data_in(other_task, 8192);
+    g_link_run.arm_rx_cut(packet, HeaderBytes / 8);
+    device.push(packet);
+    wait_link_cut(1'b0, 2, "the Data In after its header");
+    cut = g_link_run.rx_cuts[1];
+    tb_log::check(cut.packet == packet && cut.beats == HeaderBytes / 8,
+                  $sformatf("link_cut_data_in: cut after %0d beats of %s, planned the header", cut.beats, cut.packet.describe()));
+    moved = model.data_in_cut(other, packet, cut.beats);
+    tb_log::check(!moved, "link_cut_data_in: the model moved the offset after a cut at the end of the header");
+    device.take_back_data_in(other_task, packet);
+    device.push(device.make_data_in(other_task, 8192));
+    wait_delivered();
+    expect_log(8'h15, other_task.tag, 1, 1, "a Data In cut after its header");
 
     while (free_tag == cut_task.tag || free_tag == other_task.tag) free_tag++;
     stray = tb_device::stray(TypeDataIn, 8'h00, free_tag, 0, 4096);
     g_link_run.arm_rx_cut(stray, rng.range(HeaderBytes / 8 + 1, HeaderBytes / 8 + 4096 / 8 - 1));
     device.push(stray);
     device.push(device.make_data_in(cut_task, 65536 - cut_task.sent));
-    wait_link_cut(1'b0, 2, "the Data In for a free tag");
+    wait_link_cut(1'b0, 3, "the Data In for a free tag");
     expected_late++;
 
     device.push(device.make_data_in(other_task, 32768 - other_task.sent));
@@ -162,8 +180,8 @@
     device.push(device.make_answer(other_task));
     finish(300000);
     expect_log_empty("Data In cut by a link reset");
-    tb_log::check(g_link_run.rx_cuts.size() == 2 && g_link_run.tx_cuts.size() == 0,
-                  $sformatf("link_cut_data_in: %0d receive and %0d transmit cuts, expected 2 and 0",
+    tb_log::check(g_link_run.rx_cuts.size() == 3 && g_link_run.tx_cuts.size() == 0,
+                  $sformatf("link_cut_data_in: %0d receive and %0d transmit cuts, expected 3 and 0",
                             g_link_run.rx_cuts.size(), g_link_run.tx_cuts.size()));
   endtask
 

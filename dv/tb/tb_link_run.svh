@@ -53,6 +53,7 @@ class tb_link_run;
   // CHECKS AFTER A TRANSMIT CUT
   local bit forbidden[bit [63:0]];           // remaining data beats of cut Data Out packets
   local bit first_due;
+  local int unsigned unchecked;              // falling edges left before the checks start
   int unsigned beats_checked;
 
   function new(longint unsigned seed);
@@ -174,6 +175,10 @@ class tb_link_run;
   // After a transmit packet is cut, the next beat offered starts a packet
   // and no remaining beat of the cut packet is ever offered.
   local function void check_offer(bit valid, bit [63:0] data);
+    if (unchecked > 0) begin
+      unchecked--;
+      return;
+    end
     if (!valid) return;
     if (first_due) begin
       first_due = 1'b0;
@@ -190,7 +195,8 @@ class tb_link_run;
 
   // RECORDS FROM THE MODELS
   // Called by the sink at the rising edge that ends the first cycle of the
-  // cut, so the checks start with the second cycle the run input is low.
+  // cut. The engine sees its run input a cycle late and may show its last
+  // beat for one more cycle, so the checks start with the third cycle.
   function void tx_cut(tb_upiu partial, bit engine_reset);
     tb_link_cut cut = new();
     cut.packet = partial;
@@ -200,6 +206,7 @@ class tb_link_run;
     tx_cuts.push_back(cut);
     tb_log::note($sformatf("link run: transmit packet cut after %0d beats: %s", cut.beats, partial.describe()));
     first_due = 1'b1;
+    unchecked = engine_reset ? 0 : 1;
     if (partial.kind() == TypeDataOut && cut.beats >= HeaderBytes / 8) begin
       forbid_rest(partial, cut.beats);
       g_device.data_out_cut(partial);

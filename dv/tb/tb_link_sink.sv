@@ -17,6 +17,7 @@ module tb_link_sink (
   logic [63:0] held_data;
   logic [7:0] held_keep;
   logic held_last;
+  bit quiet_last;
   longint unsigned packets;
 
   function automatic int unsigned keep_bytes(logic [7:0] keep);
@@ -40,19 +41,22 @@ module tb_link_sink (
   endfunction
 
   // The open packet ends when the engine is in reset or the link model plays
-  // its own reset, and the engine may then withdraw its beat.
+  // its own reset. The engine may withdraw its beat while its registered copy
+  // of the run input is low, which is one cycle longer.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_o <= 1'b0;
       run_o <= 1'b0;
       held = 1'b0;
+      quiet_last = 1'b1;
       packet = new();
       packet.bytes.delete();
     end else begin
       if (rng == null) rng = new(g_cfg.seed, 21);
       if ($isunknown(valid_i)) tb_log::error("link tx: valid is unknown");
-      if (run_i !== 1'b1 || !run_o) begin
-        held = 1'b0;
+      if (run_i !== 1'b1 || !run_o || quiet_last) held = 1'b0;
+      quiet_last = run_i !== 1'b1 || !run_o;
+      if (quiet_last) begin
         if (packet.bytes.size() > 0) begin
           if (g_link_run != null) g_link_run.tx_cut(packet, run_i !== 1'b1);
           packet = new();

@@ -77,13 +77,16 @@ class tb_model;
   endfunction
 
   // Bytes past the beats carried keep their old values, and the expected
-  // offset still moves by the declared length.
-  function void data_in_cut(tb_cmd cmd, tb_upiu packet, int unsigned beats);
+  // offset moves by the declared length once a data beat was carried.
+  // Returns 0 when the offset stays, so the caller sends those bytes again.
+  function bit data_in_cut(tb_cmd cmd, tb_upiu packet, int unsigned beats);
     int unsigned offset = packet.word2();
     int unsigned length = packet.segment_length();
     int unsigned carried = cut_data_bytes(packet, beats);
-    for (int unsigned i = carried; i < length; i++) cmd.read_data[offset + i] = tb_mem::background(cmd.address_of(offset + i));
     note_error(cmd, 8'h15);
+    if (beats <= HeaderBytes / 8) return 1'b0;
+    for (int unsigned i = carried; i < length; i++) cmd.read_data[offset + i] = tb_mem::background(cmd.address_of(offset + i));
+    return 1'b1;
   endfunction
 
   // The answer does not answer its command.
