@@ -37,6 +37,7 @@ module mo_fv_props
     input logic                     link_last_i,
     input logic                     link_valid_i,
     input logic                     link_ready_i,
+    input logic                     link_run_i,
 
     input glb_cfg_t                             glb_cfg_i,
     input tm_slot_req_t    [Cfg.NumTmSlots-1:0] tm_slot_req_i,
@@ -101,6 +102,7 @@ module mo_fv_props
   logic out_of_reset_q;
 
   // LINK PACKETS
+  logic run_q;  // the engine's own copy of link_run_i
   logic [15:0] beat_q;
   logic [5:0] type_q;
   tag_t tag_q;
@@ -118,11 +120,19 @@ module mo_fv_props
   assign data_beat        = beat_q - 16'(HeaderBeats);
   assign dout_data_beat   = link_fire && beat_q >= 16'(HeaderBeats) && type_q == UpiuDataOut;
 
+  // The engine ends the open packet in every cycle in which its copy of the
+  // run input is low, so the count starts again with the next packet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      run_q  <= 1'b0;
       beat_q <= '0;
-    end else if (link_fire) begin
-      beat_q <= link_last_i ? '0 : beat_q + 1'b1;
+    end else begin
+      run_q <= link_run_i;
+      if (!run_q) begin
+        beat_q <= '0;
+      end else if (link_fire) begin
+        beat_q <= link_last_i ? '0 : beat_q + 1'b1;
+      end
     end
   end
 
@@ -371,6 +381,7 @@ bind mo_ufshc mo_fv_props #(
     .link_last_i       (link_tx_last_o),
     .link_valid_i      (link_tx_valid_o),
     .link_ready_i      (link_tx_ready_i),
+    .link_run_i        (link_run_i),
     .glb_cfg_i         (glb_cfg),
     .tm_slot_req_i     (tm_slot_req),
     .tm_doorbell_i     (tm_doorbell),
