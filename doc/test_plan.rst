@@ -250,9 +250,10 @@ is low, so the first two cycles are not checked.
        delivered whole and counted in LATE_COUNT with nothing logged, the
        first beat after the reset starting a UPIU, later traffic clean
    * - ``link_run_idle``
-     - link resets of 2 to 6 cycles every 20 to 300 cycles, each at a
-       moment with no packet open, during 24 mixed commands with 60%
-       transmit ready and 20% receive gaps
+     - link resets of 2 to 6 cycles during 24 mixed commands with 60%
+       transmit ready and 20% receive gaps. Every 20 to 300 cycles the
+       models stop starting packets, and the run input falls once both
+       streams are between packets
      - no packet cut, every entry and the memory image, no error or late
        packet, at least 20 resets with some over a first beat offered and
        not taken and some over a packet waiting at the link

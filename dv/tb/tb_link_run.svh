@@ -5,7 +5,7 @@ class tb_link_cut;
   realtime at;
 endclass
 
-typedef enum int {LinkUp, LinkStopping, LinkLow, LinkWaking} link_state_e;
+typedef enum int {LinkUp, LinkDraining, LinkStopping, LinkLow, LinkWaking} link_state_e;
 
 // Plays the link layer's reset as both link models see it. Every decision is
 // made at a falling edge from the beats that the coming rising edge takes,
@@ -30,6 +30,7 @@ class tb_link_run;
   // NEXT CYCLE
   link_state_e state;
   bit stop;                                  // no beat taken and none started
+  bit hold_new;                              // no packet started
   bit low;                                   // run input low
   local int unsigned count;
   local bit idle_pulse;
@@ -134,10 +135,18 @@ class tb_link_run;
           end
         end else if (idle_pulses && engine_run === 1'b1) begin
           if (count > 0) count--;
-          else if (tx_beats == 0 && rx_beats == 0) begin
-            idle_pulse = 1'b1;
-            fall(tx_valid === 1'b1);
+          else begin
+            state = LinkDraining;
+            hold_new = 1'b1;
           end
+        end
+      end
+      // No packet starts until both streams are between packets.
+      LinkDraining: begin
+        if (tx_beats == 0 && rx_beats == 0) begin
+          idle_pulse = 1'b1;
+          hold_new = 1'b0;
+          fall(tx_valid === 1'b1);
         end
       end
       LinkStopping: begin

@@ -80,7 +80,8 @@ module tb_link_sink (
       held_data = data_i;
       held_keep = keep_i;
       held_last = last_i;
-      ready_o <= rng.chance(g_cfg.tx_ready_percent) && run_i === 1'b1 && !(g_link_run != null && g_link_run.stop);
+      ready_o <= rng.chance(g_cfg.tx_ready_percent) && run_i === 1'b1
+                 && !(g_link_run != null && (g_link_run.stop || g_link_run.hold_new && packet.bytes.size() == 0));
       run_o <= !(g_link_run != null && g_link_run.low);
     end
   end

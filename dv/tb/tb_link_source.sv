@@ -69,7 +69,8 @@ module tb_link_source (
       if (g_link_run != null) g_link_run.rx_packet = packet;
 
       if (!(valid_o && !ready_i)) begin
-        if (packet != null && !quiet && !rng.chance(g_cfg.rx_gap_percent)) begin
+        if (packet != null && !quiet && !(g_link_run != null && g_link_run.hold_new && beat == 0)
+            && !rng.chance(g_cfg.rx_gap_percent)) begin
           int unsigned total;
           int unsigned tail;
           logic [63:0] data;
