@@ -258,6 +258,21 @@ is low, so the first two cycles are not checked.
        packet, at least 20 resets with some over a first beat offered and
        not taken and some over a packet waiting at the link
 
+On the engine with its run ports every line passes in Verilator (0.5 to 22 s
+each) and in the simulator. With ``link_run_i`` tied high in a copy of the
+testbench, as for an engine without the port, three tests fail:
+
+- ``link_cut_data_out``: a data beat of the cut segment is offered as the
+  first beat of the next packet.
+- ``link_cut_data_in``: the header of the other read's Data In is written into
+  the cut read's buffer.
+- ``link_cut_response``: the next Response is taken as the rest of the cut
+  one, so the buffer holds its bytes and its own command never completes.
+
+``engine_reset_alone`` fails the run output check when ``link_run_o`` stays
+high. ``link_run_idle`` passes either way, because an engine that ignores its
+run input also changes nothing when no packet is open.
+
 Cover points
 ------------
 
