@@ -34,8 +34,12 @@ module tb_top;
   logic device_rx_valid;
   logic device_rx_ready;
   logic model_rst_n;                         // device models
+  logic model_run;
+  logic sink_run;
+  logic source_run;
 
   assign rst_n = ctl.rst_n;
+  assign ctl.link_run = dut_link_run_out;
   assign ctl.irq = MaxQueues'(irq);
 
   // CLOCK
@@ -81,7 +85,9 @@ module tb_top;
     .keep_i(device_tx_keep),
     .last_i(device_tx_last),
     .valid_i(device_tx_valid),
-    .ready_o(device_tx_ready)
+    .ready_o(device_tx_ready),
+    .run_i(model_run),
+    .run_o(sink_run)
   );
 
   tb_link_source u_source (
@@ -91,7 +97,9 @@ module tb_top;
     .keep_o(device_rx_keep),
     .last_o(device_rx_last),
     .valid_o(device_rx_valid),
-    .ready_i(device_rx_ready)
+    .ready_i(device_rx_ready),
+    .run_i(model_run),
+    .run_o(source_run)
   );
 
   // LINK BETWEEN ENGINE AND DEVICE
@@ -141,7 +149,7 @@ module tb_top;
     .device_rx_ready_o(device_rx_ready)
   );
 `else
-  assign model_rst_n = rst_n;
+  assign model_rst_n = rst_n || ctl.engine_reset_only;
   assign device_tx_data = tx_data;
   assign device_tx_keep = tx_keep;
   assign device_tx_last = tx_last;
@@ -152,6 +160,21 @@ module tb_top;
   assign rx_last = device_rx_last;
   assign rx_valid = device_rx_valid;
   assign device_rx_ready = rx_ready;
+`endif
+
+  // LINK RUN
+  // Over the link the engine's run output goes to the link block, and the
+  // models at the device end keep their run input high.
+`ifdef TB_OVER_LINK
+  assign model_run = 1'b1;
+`else
+  assign model_run = dut_link_run_out;
+  assign dut_link_run_in = sink_run && source_run;
+
+  always @(negedge clk) begin
+    if (g_link_run != null)
+      g_link_run.step(tx_valid, tx_ready, tx_data, tx_last, rx_valid, rx_ready, rx_last, dut_link_run_out);
+  end
 `endif
 
   // RESET AND INTERRUPT CHECKS
@@ -171,6 +194,17 @@ module tb_top;
       else if ((MaxQueues'(irq) & ~g_irq_allowed) != '0)
         tb_log::error($sformatf("irq: interrupt 0x%08x on a CQ without IRQ_ENABLE", irq));
     end
+  end
+
+  // The run output is low in reset and high from the first cycle after it.
+  bit reset_seen = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || reset_seen) begin
+      if (dut_link_run_out !== 1'b0) tb_log::error("reset: link_run_o is not low in reset or at the edge that ends it");
+    end else if (dut_link_run_out !== 1'b1) begin
+      tb_log::error("reset: link_run_o is not high after reset");
+    end
+    reset_seen = rst_n !== 1'b1;
   end
 
   // PORT MONITOR
@@ -202,11 +236,15 @@ module tb_top;
     tb_tm_tests recovery;
 
     ctl.rst_n = 1'b1;
+    ctl.engine_reset_only = 1'b0;
     ctl.axil_req = '0;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "no +TEST given");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     tb_log::verbose = $test$plusargs("VERBOSE");
     g_cfg = new(seed);
+`ifndef TB_OVER_LINK
+    g_link_run = new(seed);
+`endif
     if (name == "rw_random" || name == "rw_one_queue") g_cfg.watchdog_cycles = 3_000_000;
 `ifdef TB_OVER_LINK
     // The perf tests assert the engine's own latency and throughput, which the
