@@ -15,6 +15,17 @@ task automatic wait_for(ref int counter, input int target, input int limit, inpu
         ));
 endtask
 
+task automatic wait_until(longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+// The peer counts as heard only on an INIT that reaches the block INIT_TIMER or
+// more cycles after its first INIT of the phase left. A word pushed now
+// arrives one channel latency later.
+task automatic wait_quiet_time(longint unsigned first_init);
+  wait_until(first_init + dut_init_timer - link_latency);
+endtask
+
 task automatic cause_expect(bit [7:0] bits, string what);
   bit [31:0] value;
   reg_read(RegIntCause, value);
@@ -124,6 +135,7 @@ endfunction
 // BRING-UP
 task automatic test_bringup_basic();
   bit [31:0] value;
+  longint unsigned first_init;
   peer_auto = 1'b0;
   dut_reset();
   reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID");
@@ -142,6 +154,7 @@ task automatic test_bringup_basic();
 
   // INIT with the flag clear goes out at once
   wait_for(seen_inits, 1, 40, "first INIT");
+  first_init = dut_last_init_cycle;
   check(seen_inits_heard == 0, "first INIT has the heard flag set");
   state_expect(LinkInit, -1, "after enable");
   check(irq, "no interrupt for INIT");
@@ -161,6 +174,7 @@ task automatic test_bringup_basic();
   check(seen_afcs == 0, "block sent AFC before hearing the peer");
 
   // Hearing the peer sends INIT with the flag at once
+  wait_quiet_time(first_init);
   push_word(make_init(700, 1'b0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   state_expect(LinkInit, -1, "after hearing the peer");
@@ -204,8 +218,12 @@ endtask
 
 // An INIT that reaches the block before its first INIT has left does not count.
 task automatic test_bringup_stale_init();
+  longint unsigned first_init;
   peer_auto = 1'b0;
   dut_reset();
+
+  // The INIT period may run from the phase's start, before the held first INIT left.
+  check_init_period = 1'b0;
   phy_tx_hold = 1'b1;
   enable();
   wait_cycles(4);
@@ -215,6 +233,7 @@ task automatic test_bringup_stale_init();
   check(seen_inits == 0, "INIT left with ready low");
   phy_tx_hold = 1'b0;
   wait_for(seen_inits, 1, 20, "first INIT");
+  first_init = dut_last_init_cycle;
   wait_cycles(200);
   check(seen_inits_heard == 0, "stale INIT made the peer heard");
 
@@ -224,6 +243,7 @@ task automatic test_bringup_stale_init();
   state_expect(LinkInit, -1, "AFC before the peer is heard");
   check(seen_afcs == 0, "AFC sent in Init");
 
+  wait_quiet_time(first_init);
   push_word(make_init(BufWords, 1'b0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   push_word(make_init(BufWords, 1'b1), 1'b1);
@@ -745,6 +765,7 @@ task automatic test_bringup_stale_echo();
   enable();
   wait_for(seen_inits, 1, 40, "first INIT");
   check(dut_phase_number == 1, $sformatf("first INIT after reset in phase %0d", dut_phase_number));
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0, 7, 0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   check(dut_last_init_echo == 7, $sformatf("INIT echoes %0d, peer phase 7", dut_last_init_echo));
@@ -763,6 +784,7 @@ task automatic test_bringup_stale_echo();
         "phase %0d after phase %0d", dut_phase_number, old_phase));
 
   // The peer's answers to the old phase are still in the channel.
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b1, 7, old_phase), 1'b1);
   push_word(make_afc(8'hFF, 600, old_phase), 1'b1);
   wait_cycles(link_latency + 200);
@@ -867,6 +889,7 @@ task automatic test_init_new_phase_replaces();
   dut_reset();
   enable();
   wait_for(seen_inits, 1, 40, "first INIT");
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0, 5, 0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   check(dut_last_init_echo == 5, $sformatf("INIT echoes %0d, peer phase 5", dut_last_init_echo));
@@ -1782,6 +1805,7 @@ task automatic manual_handshake(int limit);
   int afcs = seen_afcs;
   enable();
   wait_for(seen_inits, inits + 1, 40, "first INIT");
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0), 1'b1);
   wait_for(seen_inits_heard, inits_heard + 1, link_latency + 40, "INIT with the heard flag");
   push_word(make_init(BufWords, 1'b1), 1'b1);
