@@ -52,6 +52,44 @@ measures from the NAC's last cycle on the PHY receive port to the first replay
 word offered, with each NAC arriving during a 256-byte frame.
 
 
+Stale words after a reset
+-------------------------
+
+These tests run in the scripted-peer bench with 64 cycles of channel latency,
+and the test writes the peer's words itself. ``INIT_TIMER`` is 1,024 or the
+least value that the interface specification allows for that channel (Timer
+bounds), 168 cycles. The phase number starts at 1 after every reset, so the
+words left from the peer's first session echo the block's new phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``stale_words``
+     - the peer's flagged INIT, AFC and a one-frame packet from the first
+       session, still in the channel when the block is reset and enabled, and
+       then the peer's new Init phase 1
+     - the block stays in Init through the old words and drops the frame, the
+       old packet never reaches ``up_rx``, and the link comes up on the new
+       phase and carries traffic
+   * - ``stale_init_alone``
+     - as ``stale_words`` with a single stale INIT, with the heard flag
+       (``HEARD=1``) and without it
+     - the INIT neither makes the peer heard nor takes the link up
+   * - ``stale_min_timer``
+     - the least ``INIT_TIMER``, with the stale words ending one cycle before
+       the quiet time and the peer's new INIT arriving in the next cycle
+     - as ``stale_words``
+   * - ``stale_quiet_edge``
+     - a stale flagged INIT swept from 4 cycles before to 4 cycles after the
+       end of the quiet time at the least ``INIT_TIMER``, also with the PHY
+       holding the first INIT for 100 cycles (``HOLD=100``)
+     - ignored when it arrives before the end and taken from the end on,
+       counted from the cycle in which the PHY took the first INIT
+
+
 Formal proofs
 -------------
 

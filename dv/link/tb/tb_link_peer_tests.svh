@@ -1728,6 +1728,10 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(credit_wrap)
 `TB_LINK_PEER_TEST(cause_write_meets_event)
 `TB_LINK_PEER_TEST(disable_meets_commit)
+`TB_LINK_PEER_TEST(stale_words)
+`TB_LINK_PEER_TEST(stale_init_alone)
+`TB_LINK_PEER_TEST(stale_min_timer)
+`TB_LINK_PEER_TEST(stale_quiet_edge)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1784,6 +1788,10 @@ function automatic bit test_known(string name);
     "credit_wrap": return 1'b1;
     "cause_write_meets_event": return 1'b1;
     "disable_meets_commit": return 1'b1;
+    "stale_words": return 1'b1;
+    "stale_init_alone": return 1'b1;
+    "stale_min_timer": return 1'b1;
+    "stale_quiet_edge": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -2118,4 +2126,199 @@ task automatic test_disable_meets_commit();
   end
   check(delivered_rounds > 0 && delivered_rounds < rounds, $sformatf(
         "%0d of %0d rounds delivered the frame", delivered_rounds, rounds));
+endtask
+
+// STALE WORDS AFTER A RESET
+// A 64-cycle channel, with the peer's words written by the test. The phase
+// number restarts at 1 after every reset, so words of the peer's first session
+// echo the block's new phase as well.
+localparam int StaleLatency = 64;
+localparam int StaleSize = 700;  // buffer size in stale INITs, so that PEER shows them
+
+// Least INIT_TIMER for the channel, 168 cycles
+function automatic int init_timer_minimum();
+  return 2 * StaleLatency + 40;
+endfunction
+
+// Phase 1 of the first session. The peer answers the block's first INIT once
+// it has crossed the channel, and again every 300 cycles until the block's AFC
+// comes back.
+task automatic stale_first_session(int init_timer, output longint unsigned afc_cycle);
+  int waited = 0;
+  peer_auto = 1'b0;
+  link_latency = StaleLatency;
+  dut_reset();
+  set_timers(.init_timer(init_timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT");
+  wait_cycles(link_latency);
+  while (seen_afcs == 0 && waited < 4 * init_timer + 1000) begin
+    if (waited % 300 == 0) push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+    @(posedge clk);
+    waited++;
+  end
+  check(seen_afcs == 1, "block not up in the first session");
+  afc_cycle = dut_last_afc_cycle;
+endtask
+
+// The block is reset and enabled while the peer's words are in the channel.
+task automatic stale_reset(int init_timer, int words, output longint unsigned first_init);
+  dut_reset();
+  set_timers(.init_timer(init_timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT after the reset");
+  first_init = dut_last_init_cycle;
+  check(rx_queue.size() == words, $sformatf(
+        "%0d of %0d stale words reached the block before its first INIT",
+        words - rx_queue.size(),
+        words
+        ));
+endtask
+
+task automatic stale_expect_init(string what, int discards, int afcs, int peer_size);
+  while (rx_queue.size() > 0) @(posedge clk);
+  wait_cycles(40);
+  state_expect(LinkInit, 0, what);
+  check(seen_inits_heard == 0, $sformatf("%s made the peer heard", what));
+  check(seen_afcs == 0, $sformatf("block went up on %s", what));
+  check(up_rx_packets + up_rx_cut_packets == 0, $sformatf("%s delivered upstream", what));
+  counter_expect(CntRxDiscards, discards, {"RX_DISCARDS after ", what});
+  counter_expect(CntFramesReceived, 0, {"FRAMES_RECEIVED after ", what});
+  counter_expect(CntAfcsReceived, afcs, {"AFCS_RECEIVED after ", what});
+  reg_expect(RegPeer, peer_size, 32'hFFFF, {"PEER after ", what});
+endtask
+
+// The peer starts its new Init phase 1, and the block answers only what
+// arrives from then on.
+task automatic stale_new_phase(int limit, output bit up);
+  longint unsigned arrival;
+  int heard = seen_inits_heard;
+  int afcs = seen_afcs;
+  peer_phase = 0;
+  peer_auto  = 1'b1;
+  peer_start();
+  arrival = cycle + link_latency;
+  while (seen_inits_heard == heard && seen_afcs == afcs && cycle < arrival + limit) @(posedge clk);
+  check(cycle >= arrival, $sformatf(
+        "block answered %0d cycles before the new phase reached it", arrival - cycle));
+  wait_state(LinkUp, limit, "bring-up in the new phase");
+  state_expect(LinkUp, 0, "new phase");
+  up = peer_state == PeerUp && errors == 0;
+endtask
+
+task automatic test_stale_words();
+  tb_link_peer_packet old_packet = make_packet(40);
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(1024, afc_cycle);
+
+  // The peer's INIT timer runs out just before the block's AFC reaches it.
+  // It then goes up and sends its AFC and frame 0.
+  wait_until(afc_cycle + link_latency - 4);
+  push_word(make_init(StaleSize, 1'b1, 1, 1), 1'b1);
+  wait_until(afc_cycle + link_latency);
+  push_word(make_afc(8'hFF, BufWords, 1), 1'b1);
+  push_packet_frame(0, old_packet, 0, 40, 1'b1, 1'b1);
+
+  stale_reset(1024, 9, first_init);
+  stale_expect_init("stale INIT, AFC and frame", 1, 1, StaleSize);
+  stale_new_phase(3000, up);
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+task automatic test_stale_init_alone();
+  bit heard = plusarg_int("HEARD", 1) != 0;
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(1024, afc_cycle);
+  wait_until(afc_cycle + link_latency - 4);
+  push_word(make_init(StaleSize, heard, 1, heard ? 1 : 0), 1'b1);
+  stale_reset(1024, 1, first_init);
+  stale_expect_init("stale INIT", 0, 0, StaleSize);
+  stale_new_phase(3000, up);
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+// At the least INIT_TIMER the stale words end one cycle before the quiet time
+// does, and the peer's new INIT arrives in the next cycle.
+task automatic test_stale_min_timer();
+  tb_link_peer_packet old_packet = make_packet(40);
+  int timer = init_timer_minimum();
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(timer, afc_cycle);
+  dut_reset();
+  set_timers(.init_timer(timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT after the reset");
+  first_init = dut_last_init_cycle;
+
+  wait_until(first_init + timer - 9 - link_latency);
+  push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+  push_word(make_afc(8'hFF, BufWords, 1), 1'b1);
+  push_packet_frame(0, old_packet, 0, 40, 1'b1, 1'b1);
+  check(rx_queue[$].due == first_init + timer - 1, $sformatf(
+        "last stale word due %0d cycles after the first INIT, expected %0d",
+        rx_queue[$].due - first_init,
+        timer - 1
+        ));
+  wait_until(first_init + timer - link_latency);
+  stale_new_phase(3 * timer + 1000, up);
+  check(up_rx_packets + up_rx_cut_packets == 0, "stale packet delivered upstream");
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS for the stale frame");
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+// A stale flagged INIT swept across the end of the quiet time, at the least
+// INIT_TIMER. The quiet time ends INIT_TIMER cycles after the PHY took the
+// first INIT, which HOLD delays.
+task automatic test_stale_quiet_edge();
+  int hold = plusarg_int("HOLD", 0);
+  int timer = init_timer_minimum();
+  peer_auto = 1'b0;
+  link_latency = StaleLatency;
+  for (int offset = -4; offset <= 4; offset++) begin
+    longint unsigned start;
+    longint unsigned first_init;
+    longint arrival;
+    bit taken;
+    string outcome;
+    dut_reset();
+    set_timers(.init_timer(timer));
+    check_init_period = hold == 0;
+    phy_tx_hold = hold > 0;
+    enable();
+    start = cycle;
+    if (hold > 0) begin
+      wait_cycles(hold);
+      phy_tx_hold = 1'b0;
+    end
+    wait_for(seen_inits, 1, 40, "first INIT");
+    first_init = dut_last_init_cycle;
+    check(first_init >= start + hold, $sformatf(
+          "first INIT left %0d cycles after enable with the PHY held for %0d", first_init - start, hold
+          ));
+
+    arrival = longint'(first_init) + timer + offset;
+    wait_until(arrival - int'(link_latency));
+    push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+    check(rx_queue[$].due == arrival, "stale INIT placed wrong");
+    wait_cycles(link_latency + 60);
+    taken = seen_afcs > 0;
+    outcome = taken ? "taken" : "ignored";
+    note($sformatf("stale INIT %0d cycles from the end of the quiet time %s", offset, outcome));
+    check(taken == (offset >= 0), $sformatf(
+          "INIT %0d cycles from the end of the quiet time %s", offset, outcome));
+    state_expect(taken ? LinkUp : LinkInit, 0, $sformatf("offset %0d", offset));
+    check(seen_inits_heard == 0, $sformatf("offset %0d: INIT with the heard flag sent", offset));
+  end
 endtask
