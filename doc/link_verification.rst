@@ -90,6 +90,48 @@ words left from the peer's first session echo the block's new phase.
        counted from the cycle in which the PHY took the first INIT
 
 
+Run signals
+-----------
+
+These tests also run in the scripted-peer bench, which plays the engine. It
+drives ``up_run_i`` low for three cycles, offers and takes no beat then and in
+the cycle after, and ends its own open packets as the engine's interface
+specification requires. Assertions in every peer test check that
+``up_run_o`` is low in reset and high from the first cycle after it, and that
+``up_tx_ready_o`` and ``up_rx_valid_o`` are low in every cycle after one with
+``up_run_i`` low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - ``run_tx_cut``
+     - ``up_run_i`` low after beat 20 (``BEATS=20``), beat 3 or beat 16 of a
+       1,000-byte packet, with 64-byte frames, so that beat 16 closes a frame
+       and leaves the open one empty
+     - the frames closed before are sent and the open one is not,
+       ``TX_DISCARDS`` counts the packet once and ``DISCARD`` is set, and the
+       next packet is sent whole from a first-flag frame
+   * - ``run_rx_cut``
+     - ``up_run_i`` low after 5 beats of a 2,000-byte packet, and again while
+       the first beat of a packet is offered and not taken
+     - the rest of the open packet is not offered and is counted once in
+       ``RX_DISCARDS``, the packet after it arrives whole, and so does the
+       packet not yet taken
+   * - ``run_rx_first_open``
+     - a first-flag frame after a packet whose last frame never came, once
+       with delivery running and once with the upper side holding every beat
+     - the open packet is ended by a cut beat and counted once in
+       ``RX_DISCARDS``, and the next packet arrives whole
+   * - ``run_reset_first_cycle``
+     - a reset of the block in mid-packet both ways, with a new packet
+       offered and ``STATUS`` read in the first cycle after it
+     - no beat is taken or offered in that cycle, ``STATUS`` reads Down, and
+       every packet after the bring-up arrives whole
+
+
 Formal proofs
 -------------
 

@@ -14,6 +14,7 @@ module tb_link_peer;
   logic [7:0] up_rx_keep;
   logic up_rx_last;
   logic up_rx_valid;
+  logic up_run;
   logic [63:0] phy_tx_data;
   logic phy_tx_ctrl;
   logic phy_tx_valid;
@@ -41,6 +42,8 @@ module tb_link_peer;
       .up_rx_last_o(up_rx_last),
       .up_rx_valid_o(up_rx_valid),
       .up_rx_ready_i(up_rx_ready),
+      .up_run_o(up_run),
+      .up_run_i(engine_run),
       .phy_tx_data_o(phy_tx_data),
       .phy_tx_ctrl_o(phy_tx_ctrl),
       .phy_tx_valid_o(phy_tx_valid),
@@ -90,11 +93,21 @@ module tb_link_peer;
   assert property (held_while_stalled(phy_tx_valid, phy_tx_ready, {9'b0, phy_tx_ctrl, phy_tx_data}))
   else $error("PHY transmit word changed or withdrawn while stalled");
 
+  // A reset of the engine ends its open packet, and the beat offered then may be withdrawn.
   up_rx_held :
-  assert property (held_while_stalled(
-      up_rx_valid, up_rx_ready, {up_rx_last, up_rx_keep, up_rx_data}
+  assert property (@(posedge clk) disable iff (!rst_n || engine_idle)
+    up_rx_valid && !up_rx_ready |=> up_rx_valid && $stable(
+      {up_rx_last, up_rx_keep, up_rx_data}
   ))
   else $error("upper receive beat changed or withdrawn while stalled");
+
+  run_follows_reset :
+  assert property (@(posedge clk) up_run == (rst_n && $past(rst_n)))
+  else $error("up_run_o not low in reset and high from the first cycle after it");
+
+  quiet_after_engine_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(!engine_run) |-> !up_tx_ready && !up_rx_valid)
+  else $error("upper stream ready or valid in a cycle after up_run_i was low");
 
   b_held :
   assert property (@(posedge clk) disable iff (!rst_n) axil_rsp.b_valid && !axil_req.b_ready |=> axil_rsp.b_valid)

@@ -607,6 +607,17 @@ always @(negedge clk)
     phy_tx_stall_percent
   ));
 
+// ENGINE RUN SIGNAL
+// A reset of the engine is seen only through its run output and its two streams.
+logic engine_run = 1'b1;  // to up_run_i
+bit engine_idle = 1'b0;  // engine in reset or in the first cycle after it
+bit engine_reset_request;
+int engine_reset_length = 3;
+int engine_quiet = 0;
+int engine_cut_beat = 0;  // reset the engine once this beat of a packet is taken
+int engine_resets = 0;
+int peer_cut_pending = 0;  // packets cut on the way to the peer, ended by its next first frame
+
 // UPPER TRANSMIT SOURCE
 tb_link_peer_packet up_tx_queue[$];  // still to offer
 tb_link_peer_packet dut_tx_expect[$];  // taken whole, due at the peer in order
@@ -658,15 +669,19 @@ always @(posedge clk) begin : take_tx
       void'(up_tx_queue.pop_front());
       up_tx_offset = 0;
       up_tx_packets_taken++;
+    end else if (engine_cut_beat > 0 && up_tx_offset == 8 * engine_cut_beat) begin
+      engine_cut_beat = 0;
+      engine_reset_request = 1'b1;
     end
   end
 end
 
-always @(negedge clk) begin
-  if (up_tx_queue.size() > 0 && !(up_tx_gap_percent != 0 && chance(up_tx_gap_percent))) begin
+function automatic void drive_up_tx();
+  if (!engine_idle && up_tx_queue.size() > 0
+      && !(up_tx_gap_percent != 0 && chance(up_tx_gap_percent))) begin
     set_beat(up_tx_queue[0], up_tx_offset);
     up_tx_valid = 1'b1;
-  end else if (up_tx_valid && !up_tx_ready && up_tx_queue.size() > 0) begin
+  end else if (!engine_idle && up_tx_valid && !up_tx_ready && up_tx_queue.size() > 0) begin
     set_beat(up_tx_queue[0], up_tx_offset);
   end else begin
     up_tx_valid = 1'b0;
@@ -674,23 +689,25 @@ always @(negedge clk) begin
     up_tx_keep  = 8'hx;
     up_tx_last  = 1'bx;
   end
-end
+endfunction
 
 // UPPER RECEIVE SINK
 tb_link_peer_packet up_rx_expect[$];  // sent by the peer, due upstream in order
 byte unsigned up_rx_current[$];
 int up_rx_packets = 0;
 int up_rx_cut_packets = 0;
+int up_rx_ended_packets = 0;  // ended by a reset of the engine
+int up_rx_cuts_allowed = 0;  // cut beats that the test expects without a link down
 int up_rx_lost = 0;
 int unsigned up_rx_stall_percent = 0;
 bit up_rx_hold = 1'b0;
 bit allow_loss = 1'b0;  // a link down in the test may lose packets
 logic up_rx_ready = 1'b1;
 
-always @(negedge clk)
-  up_rx_ready = !up_rx_hold && up_rx_beat_budget != 0 && !(up_rx_stall_percent != 0 && chance(
-    up_rx_stall_percent
-  ));
+function automatic void drive_up_rx_ready();
+  up_rx_ready = !engine_idle && !up_rx_hold && up_rx_beat_budget != 0
+      && !(up_rx_stall_percent != 0 && chance(up_rx_stall_percent));
+endfunction
 
 function automatic bit packet_matches(tb_link_peer_packet packet, byte unsigned bytes[$],
                                       bit prefix);
@@ -700,7 +717,7 @@ function automatic bit packet_matches(tb_link_peer_packet packet, byte unsigned 
   return 1'b1;
 endfunction
 
-function automatic void deliver_upstream(bit cut);
+function automatic void deliver_upstream(bit cut, bit ended = 1'b0);
   int index = -1;
   for (int i = 0; i < up_rx_expect.size(); i++) begin
     if (packet_matches(up_rx_expect[i], up_rx_current, cut)) begin
@@ -724,8 +741,12 @@ function automatic void deliver_upstream(bit cut);
     up_rx_lost += index;
     repeat (index) void'(up_rx_expect.pop_front());
     void'(up_rx_expect.pop_front());
-    if (cut) begin
-      check(allow_loss, "upstream packet cut short with no link down in the test");
+    if (ended) up_rx_ended_packets++;
+    else if (cut) begin
+      if (!allow_loss) begin
+        check(up_rx_cuts_allowed > 0, "upstream packet cut short with no link down in the test");
+        if (up_rx_cuts_allowed > 0) up_rx_cuts_allowed--;
+      end
       up_rx_cut_packets++;
     end else up_rx_packets++;
   end
@@ -738,6 +759,7 @@ always @(posedge clk) begin
     if (up_rx_last && up_rx_keep == 8'h00) begin
       last_cut_bytes = up_rx_current.size();
       check(up_rx_data == '0, "cut beat carries data");
+      check(up_rx_current.size() > 0, "cut beat with no packet open");
       deliver_upstream(1'b1);
     end else if (up_rx_last) begin
       for (int i = 0; i < 8; i++) if (up_rx_keep[i]) up_rx_current.push_back(up_rx_data[8*i+:8]);
@@ -751,6 +773,53 @@ always @(posedge clk) begin
     end
   end
 end
+
+// ENGINE RESET
+function automatic void engine_end_packets();
+  // Transmit: the frames already closed still go out, the rest of the packet never comes.
+  if (up_tx_offset != 0) begin
+    tb_link_peer_packet packet = up_tx_queue.pop_front();
+    packet.cut_bytes = (up_tx_offset / dut_max_payload) * dut_max_payload;
+    if (packet.cut_bytes > 0) peer_cut_pending++;
+    foreach (dut_tx_expect[i]) begin
+      if (dut_tx_expect[i] != packet) continue;
+      if (packet.cut_bytes == 0 || (i == 0 && dut_packet_offset >= packet.cut_bytes)) begin
+        if (i == 0) dut_packet_offset = 0;
+        dut_tx_expect.delete(i);
+      end
+      break;
+    end
+    up_tx_offset = 0;
+  end
+
+  // Receive: the engine ends its open packet as cut short.
+  if (up_rx_current.size() > 0) deliver_upstream(1'b1, 1'b1);
+endfunction
+
+function automatic void step_engine();
+  if (engine_reset_request) begin
+    engine_reset_request = 1'b0;
+    engine_quiet = engine_reset_length + 1;
+    engine_resets++;
+    engine_end_packets();
+  end
+  engine_idle = engine_quiet > 0;
+  engine_run  = engine_quiet <= 1;
+  if (engine_quiet > 0) engine_quiet--;
+endfunction
+
+always @(negedge clk) begin : engine_side
+  step_engine();
+  drive_up_tx();
+  drive_up_rx_ready();
+end
+
+task automatic engine_reset(int length = 3);
+  int resets = engine_resets;
+  engine_reset_length = length;
+  engine_reset_request = 1'b1;
+  while (engine_resets == resets || engine_idle) @(negedge clk);
+endtask
 
 // The advertised limit never moves back within a session, whatever the test holds.
 function automatic int peer_limit();
@@ -789,6 +858,7 @@ function automatic void peer_start();
   peer_limit_sent = 1'b0;
   peer_nac_outstanding = 1'b0;
   peer_packet.delete();
+  peer_cut_pending = 0;
   foreach (peer_table[i]) peer_table[i].packet.maybe_lost = 1'b1;
   peer_table.delete();
   peer_oldest = 0;
@@ -959,6 +1029,7 @@ function automatic void dut_new_session();
          ));
     dut_tx_expect.delete();
     peer_packet.delete();
+    peer_cut_pending = 0;
   end
 endfunction
 
@@ -1136,7 +1207,8 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
     if (packet == null)
       check(1'b0, $sformatf("block sent frame %0d with no packet taken whole", frame.seq));
     else begin
-      expected_count = packet.bytes.size() - dut_packet_offset;
+      int length = (packet.cut_bytes >= 0) ? packet.cut_bytes : packet.bytes.size();
+      expected_count = length - dut_packet_offset;
       if (expected_count > dut_max_payload) expected_count = dut_max_payload;
       check(
           frame.count == expected_count && frame.first == (dut_packet_offset == 0)
@@ -1158,7 +1230,7 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
         end
       end
       dut_packet_offset += frame.count;
-      if (dut_packet_offset >= packet.bytes.size()) begin
+      if (dut_packet_offset >= length) begin
         dut_packet_offset = 0;
         void'(dut_tx_expect.pop_front());
       end
@@ -1198,6 +1270,10 @@ function automatic void dut_frame(tb_link_peer_frame frame, bit lost, bit bad);
     peer_commits_unreported++;
     peer_frames_committed++;
     peer_nac_outstanding = 1'b0;
+    if (frame.first && peer_packet.size() > 0 && peer_cut_pending > 0) begin
+      peer_cut_pending--;
+      peer_packet.delete();
+    end
     check(frame.first == (peer_packet.size() == 0), $sformatf(
           "frame %0d first flag %0d inside a packet of %0d bytes",
           frame.seq,

@@ -1732,6 +1732,10 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(stale_init_alone)
 `TB_LINK_PEER_TEST(stale_min_timer)
 `TB_LINK_PEER_TEST(stale_quiet_edge)
+`TB_LINK_PEER_TEST(run_tx_cut)
+`TB_LINK_PEER_TEST(run_rx_cut)
+`TB_LINK_PEER_TEST(run_rx_first_open)
+`TB_LINK_PEER_TEST(run_reset_first_cycle)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1792,6 +1796,10 @@ function automatic bit test_known(string name);
     "stale_init_alone": return 1'b1;
     "stale_min_timer": return 1'b1;
     "stale_quiet_edge": return 1'b1;
+    "run_tx_cut": return 1'b1;
+    "run_rx_cut": return 1'b1;
+    "run_rx_first_open": return 1'b1;
+    "run_reset_first_cycle": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -2321,4 +2329,203 @@ task automatic test_stale_quiet_edge();
     state_expect(taken ? LinkUp : LinkInit, 0, $sformatf("offset %0d", offset));
     check(seen_inits_heard == 0, $sformatf("offset %0d: INIT with the heard flag sent", offset));
   end
+endtask
+
+// ENGINE RUN SIGNAL
+// The engine is reset after the given beat of a packet to the block.
+task automatic test_run_tx_cut();
+  int beats = plusarg_int("BEATS", 20);
+  int payload = 64;
+  int frames;
+  start_link(.max_payload(payload));
+  traffic(4, 4, 1, 300);
+  drain();
+  reg_write(RegIntCause, 32'hFF);
+  frames = seen_new_frames;
+
+  engine_cut_beat = beats;
+  dut_send(1000);
+  dut_send(300);
+  wait_for(engine_resets, 1, 2000, "engine reset");
+  drain();
+  wait_cycles(100);
+  check(seen_new_frames == frames + 8 * beats / payload + 5, $sformatf(
+        "%0d frames after the engine reset, expected %0d closed and 5 of the next packet",
+        seen_new_frames - frames,
+        8 * beats / payload
+        ));
+  counter_expect(CntTxDiscards, 1, "TX_DISCARDS");
+  cause_expect(8'h80, "packet ended");
+  state_expect(LinkUp, 0, "after the engine reset");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// The engine is reset in the middle of a packet from the block, and again with
+// the first beat of the next one offered and not taken.
+task automatic test_run_rx_cut();
+  int taken = plusarg_int("BEATS", 5);
+  int whole;
+  start_link();
+  traffic(4, 4, 1, 300);
+  drain();
+  reg_write(RegIntCause, 32'hFF);
+  whole = up_rx_packets;
+
+  up_rx_beat_budget = taken;
+  peer_queue_packet(2000);
+  peer_queue_packet(700);
+  for (int i = 0; i < 1000 && !(up_rx_beat_budget == 0 && up_rx_valid); i++) @(posedge clk);
+  check(up_rx_beat_budget == 0 && up_rx_valid, "next beat not offered");
+  wait_cycles(10);
+  engine_reset();
+  check(up_rx_ended_packets == 1, "no packet open at the engine reset");
+  up_rx_beat_budget = -1;
+  drain();
+  wait_cycles(100);
+  check(up_rx_packets == whole + 1 && up_rx_cut_packets == 0, $sformatf(
+        "%0d whole and %0d cut packets after the engine reset, expected 1 and 0",
+        up_rx_packets - whole,
+        up_rx_cut_packets
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS");
+  cause_expect(8'h80, "rest of the packet discarded");
+  state_expect(LinkUp, 0, "after the engine reset");
+
+  up_rx_hold = 1'b1;
+  peer_queue_packet(500);
+  for (int i = 0; i < 1000 && !up_rx_valid; i++) @(posedge clk);
+  check(up_rx_valid, "first beat not offered");
+  wait_cycles(10);
+  engine_reset();
+  up_rx_hold = 1'b0;
+  drain();
+  wait_cycles(100);
+  check(up_rx_packets == whole + 2 && up_rx_ended_packets == 1, $sformatf(
+        "packet offered at the engine reset: %0d whole, %0d ended",
+        up_rx_packets - whole - 1,
+        up_rx_ended_packets - 1
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS after a packet not yet taken");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// A frame with the first flag reaches delivery while a packet is open there.
+task automatic test_run_rx_first_open();
+  tb_link_peer_packet open_packet;
+  tb_link_peer_packet next_packet;
+  manual_up(600);
+  reg_write(RegIntCause, 32'hFF);
+
+  open_packet = make_packet(400);
+  next_packet = make_packet(100);
+  up_rx_expect.push_back(open_packet);
+  up_rx_expect.push_back(next_packet);
+  up_rx_cuts_allowed = 1;
+  push_packet_frame(0, open_packet, 0, 256, 1'b1, 1'b0);
+  push_packet_frame(1, next_packet, 0, 100, 1'b1, 1'b1);
+  wait_cycles(link_latency + 300);
+  check(up_rx_cut_packets == 1 && last_cut_bytes == 256 && up_rx_packets == 1
+          && up_rx_expect.size() == 0, $sformatf(
+        "%0d cut packets (last after %0d bytes) and %0d whole, %0d still expected",
+        up_rx_cut_packets,
+        last_cut_bytes,
+        up_rx_packets,
+        up_rx_expect.size()
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS");
+  counter_expect(CntFramesReceived, 2, "FRAMES_RECEIVED");
+  cause_expect(8'h80, "packet cut by a first frame");
+
+  // Two frames open the packet, and the next packet's frame is committed
+  // while the upper side holds them all.
+  up_rx_hold = 1'b1;
+  open_packet = make_packet(600);
+  next_packet = make_packet(60);
+  up_rx_expect.push_back(open_packet);
+  up_rx_expect.push_back(next_packet);
+  up_rx_cuts_allowed = 1;
+  push_packet_frame(2, open_packet, 0, 256, 1'b1, 1'b0);
+  push_packet_frame(3, open_packet, 256, 256, 1'b0, 1'b0);
+  push_packet_frame(4, next_packet, 0, 60, 1'b1, 1'b1);
+  wait_cycles(link_latency + 200);
+  counter_expect(CntFramesReceived, 5, "FRAMES_RECEIVED with the upper side held");
+  up_rx_hold = 1'b0;
+  wait_cycles(300);
+  check(up_rx_cut_packets == 2 && last_cut_bytes == 512 && up_rx_packets == 2
+          && up_rx_expect.size() == 0, $sformatf(
+        "%0d cut packets (last after %0d bytes) and %0d whole, %0d still expected",
+        up_rx_cut_packets,
+        last_cut_bytes,
+        up_rx_packets,
+        up_rx_expect.size()
+        ));
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS");
+
+  // Charges 32, 13, 32, 32 and 8 words
+  reg_expect(RegCredit, (BufWords + 117) << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  check(dut_last_limit == BufWords + 117, $sformatf(
+        "last AFC limit %0d, expected %0d", dut_last_limit, BufWords + 117));
+  state_expect(LinkUp, 0, "after the cut packets");
+endtask
+
+// The block is reset in mid-packet both ways. In the first cycle after the
+// reset the engine offers a new packet and reads a register.
+task automatic test_run_reset_first_cycle();
+  bit [31:0] value;
+  bit run_in_reset;
+  bit run_first;
+  bit ready_first;
+  bit valid_first;
+  bit offered_first;
+  int whole;
+  start_link();
+  dut_send(8000);
+  dut_send(200);
+  peer_queue_packet(8000);
+  for (int i = 0; i < 5000 && !(up_tx_offset > 800 && up_rx_current.size() > 800); i++)
+    @(posedge clk);
+  check(up_tx_offset > 800 && up_rx_current.size() > 800, "no packet open both ways");
+  allow_loss = 1'b1;
+
+  fork
+    dut_reset();
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      run_in_reset = up_run;
+    end
+  join
+  fork
+    reg_read_now(RegStatus, value);
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      run_first   = up_run;
+      ready_first = up_tx_ready;
+      valid_first = up_rx_valid;
+      offered_first = up_tx_valid;
+    end
+  join
+  check(!run_in_reset, "up_run_o high in reset");
+  check(run_first, "up_run_o low in the first cycle after reset");
+  check(!ready_first, "upper transmit ready in the first cycle after reset");
+  check(!valid_first, "upper receive valid in the first cycle after reset");
+  check(value[1:0] == LinkDown, $sformatf("STATUS in the first cycle after reset 0x%08x", value));
+  check(offered_first && up_tx_offset == 0 && up_tx_queue.size() == 1,
+        "the engine offered no new packet in the first cycle after reset");
+
+  set_timers();
+  enable();
+  wait_state(LinkUp, 5000, "bring-up after the reset");
+  wait_cycles(200);
+  allow_loss = 1'b0;
+  whole = up_rx_packets;
+  traffic(8, 8, 1, 2000);
+  drain();
+  check(up_rx_packets == whole + 8, $sformatf("%0d of 8 packets whole upstream", up_rx_packets - whole));
+  state_expect(LinkUp, 0, "after the reset");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  check_tx_counters();
 endtask

@@ -3,6 +3,7 @@ class tb_link_peer_packet;
   bit maybe_lost;  // in flight when an end restarted
   byte unsigned bytes[$];
   longint unsigned first_cycle;  // first beat taken by the block
+  int cut_bytes = -1;  // bytes in frames closed before the engine ended it, -1 if whole
 endclass
 
 class tb_link_peer_frame;
