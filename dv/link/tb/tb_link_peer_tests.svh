@@ -15,6 +15,17 @@ task automatic wait_for(ref int counter, input int target, input int limit, inpu
         ));
 endtask
 
+task automatic wait_until(longint unsigned target);
+  while (cycle < target) @(posedge clk);
+endtask
+
+// The peer counts as heard only on an INIT that reaches the block INIT_TIMER or
+// more cycles after its first INIT of the phase left. A word pushed now
+// arrives one channel latency later.
+task automatic wait_quiet_time(longint unsigned first_init);
+  wait_until(first_init + dut_init_timer - link_latency);
+endtask
+
 task automatic cause_expect(bit [7:0] bits, string what);
   bit [31:0] value;
   reg_read(RegIntCause, value);
@@ -124,6 +135,7 @@ endfunction
 // BRING-UP
 task automatic test_bringup_basic();
   bit [31:0] value;
+  longint unsigned first_init;
   peer_auto = 1'b0;
   dut_reset();
   reg_expect(RegId, 32'h4D4F_4C4B, '1, "ID");
@@ -142,6 +154,7 @@ task automatic test_bringup_basic();
 
   // INIT with the flag clear goes out at once
   wait_for(seen_inits, 1, 40, "first INIT");
+  first_init = dut_last_init_cycle;
   check(seen_inits_heard == 0, "first INIT has the heard flag set");
   state_expect(LinkInit, -1, "after enable");
   check(irq, "no interrupt for INIT");
@@ -161,6 +174,7 @@ task automatic test_bringup_basic();
   check(seen_afcs == 0, "block sent AFC before hearing the peer");
 
   // Hearing the peer sends INIT with the flag at once
+  wait_quiet_time(first_init);
   push_word(make_init(700, 1'b0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   state_expect(LinkInit, -1, "after hearing the peer");
@@ -204,8 +218,12 @@ endtask
 
 // An INIT that reaches the block before its first INIT has left does not count.
 task automatic test_bringup_stale_init();
+  longint unsigned first_init;
   peer_auto = 1'b0;
   dut_reset();
+
+  // The INIT period may run from the phase's start, before the held first INIT left.
+  check_init_period = 1'b0;
   phy_tx_hold = 1'b1;
   enable();
   wait_cycles(4);
@@ -215,6 +233,7 @@ task automatic test_bringup_stale_init();
   check(seen_inits == 0, "INIT left with ready low");
   phy_tx_hold = 1'b0;
   wait_for(seen_inits, 1, 20, "first INIT");
+  first_init = dut_last_init_cycle;
   wait_cycles(200);
   check(seen_inits_heard == 0, "stale INIT made the peer heard");
 
@@ -224,6 +243,7 @@ task automatic test_bringup_stale_init();
   state_expect(LinkInit, -1, "AFC before the peer is heard");
   check(seen_afcs == 0, "AFC sent in Init");
 
+  wait_quiet_time(first_init);
   push_word(make_init(BufWords, 1'b0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   push_word(make_init(BufWords, 1'b1), 1'b1);
@@ -745,6 +765,7 @@ task automatic test_bringup_stale_echo();
   enable();
   wait_for(seen_inits, 1, 40, "first INIT");
   check(dut_phase_number == 1, $sformatf("first INIT after reset in phase %0d", dut_phase_number));
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0, 7, 0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   check(dut_last_init_echo == 7, $sformatf("INIT echoes %0d, peer phase 7", dut_last_init_echo));
@@ -763,6 +784,7 @@ task automatic test_bringup_stale_echo();
         "phase %0d after phase %0d", dut_phase_number, old_phase));
 
   // The peer's answers to the old phase are still in the channel.
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b1, 7, old_phase), 1'b1);
   push_word(make_afc(8'hFF, 600, old_phase), 1'b1);
   wait_cycles(link_latency + 200);
@@ -867,6 +889,7 @@ task automatic test_init_new_phase_replaces();
   dut_reset();
   enable();
   wait_for(seen_inits, 1, 40, "first INIT");
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0, 5, 0), 1'b1);
   wait_for(seen_inits_heard, 1, link_latency + 40, "INIT with the heard flag");
   check(dut_last_init_echo == 5, $sformatf("INIT echoes %0d, peer phase 5", dut_last_init_echo));
@@ -1705,6 +1728,14 @@ bit test_done = 1'b0;
 `TB_LINK_PEER_TEST(credit_wrap)
 `TB_LINK_PEER_TEST(cause_write_meets_event)
 `TB_LINK_PEER_TEST(disable_meets_commit)
+`TB_LINK_PEER_TEST(stale_words)
+`TB_LINK_PEER_TEST(stale_init_alone)
+`TB_LINK_PEER_TEST(stale_min_timer)
+`TB_LINK_PEER_TEST(stale_quiet_edge)
+`TB_LINK_PEER_TEST(run_tx_cut)
+`TB_LINK_PEER_TEST(run_rx_cut)
+`TB_LINK_PEER_TEST(run_rx_first_open)
+`TB_LINK_PEER_TEST(run_reset_first_cycle)
 
 function automatic bit test_known(string name);
   case (name)
@@ -1761,6 +1792,14 @@ function automatic bit test_known(string name);
     "credit_wrap": return 1'b1;
     "cause_write_meets_event": return 1'b1;
     "disable_meets_commit": return 1'b1;
+    "stale_words": return 1'b1;
+    "stale_init_alone": return 1'b1;
+    "stale_min_timer": return 1'b1;
+    "stale_quiet_edge": return 1'b1;
+    "run_tx_cut": return 1'b1;
+    "run_rx_cut": return 1'b1;
+    "run_rx_first_open": return 1'b1;
+    "run_reset_first_cycle": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -1782,6 +1821,7 @@ task automatic manual_handshake(int limit);
   int afcs = seen_afcs;
   enable();
   wait_for(seen_inits, inits + 1, 40, "first INIT");
+  wait_quiet_time(dut_last_init_cycle);
   push_word(make_init(BufWords, 1'b0), 1'b1);
   wait_for(seen_inits_heard, inits_heard + 1, link_latency + 40, "INIT with the heard flag");
   push_word(make_init(BufWords, 1'b1), 1'b1);
@@ -2094,4 +2134,398 @@ task automatic test_disable_meets_commit();
   end
   check(delivered_rounds > 0 && delivered_rounds < rounds, $sformatf(
         "%0d of %0d rounds delivered the frame", delivered_rounds, rounds));
+endtask
+
+// STALE WORDS AFTER A RESET
+// A 64-cycle channel, with the peer's words written by the test. The phase
+// number restarts at 1 after every reset, so words of the peer's first session
+// echo the block's new phase as well.
+localparam int StaleLatency = 64;
+localparam int StaleSize = 700;  // buffer size in stale INITs, so that PEER shows them
+
+// Least INIT_TIMER for the channel, 168 cycles
+function automatic int init_timer_minimum();
+  return 2 * StaleLatency + 40;
+endfunction
+
+// Phase 1 of the first session. The peer answers the block's first INIT once
+// it has crossed the channel, and again every 300 cycles until the block's AFC
+// comes back.
+task automatic stale_first_session(int init_timer, output longint unsigned afc_cycle);
+  int waited = 0;
+  peer_auto = 1'b0;
+  link_latency = StaleLatency;
+  dut_reset();
+  set_timers(.init_timer(init_timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT");
+  wait_cycles(link_latency);
+  while (seen_afcs == 0 && waited < 4 * init_timer + 1000) begin
+    if (waited % 300 == 0) push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+    @(posedge clk);
+    waited++;
+  end
+  check(seen_afcs == 1, "block not up in the first session");
+  afc_cycle = dut_last_afc_cycle;
+endtask
+
+// The block is reset and enabled while the peer's words are in the channel.
+task automatic stale_reset(int init_timer, int words, output longint unsigned first_init);
+  dut_reset();
+  set_timers(.init_timer(init_timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT after the reset");
+  first_init = dut_last_init_cycle;
+  check(rx_queue.size() == words, $sformatf(
+        "%0d of %0d stale words reached the block before its first INIT",
+        words - rx_queue.size(),
+        words
+        ));
+endtask
+
+task automatic stale_expect_init(string what, int discards, int afcs, int peer_size);
+  while (rx_queue.size() > 0) @(posedge clk);
+  wait_cycles(40);
+  state_expect(LinkInit, 0, what);
+  check(seen_inits_heard == 0, $sformatf("%s made the peer heard", what));
+  check(seen_afcs == 0, $sformatf("block went up on %s", what));
+  check(up_rx_packets + up_rx_cut_packets == 0, $sformatf("%s delivered upstream", what));
+  counter_expect(CntRxDiscards, discards, {"RX_DISCARDS after ", what});
+  counter_expect(CntFramesReceived, 0, {"FRAMES_RECEIVED after ", what});
+  counter_expect(CntAfcsReceived, afcs, {"AFCS_RECEIVED after ", what});
+  reg_expect(RegPeer, peer_size, 32'hFFFF, {"PEER after ", what});
+endtask
+
+// The peer starts its new Init phase 1, and the block answers only what
+// arrives from then on.
+task automatic stale_new_phase(int limit, output bit up);
+  longint unsigned arrival;
+  int heard = seen_inits_heard;
+  int afcs = seen_afcs;
+  peer_phase = 0;
+  peer_auto  = 1'b1;
+  peer_start();
+  arrival = cycle + link_latency;
+  while (seen_inits_heard == heard && seen_afcs == afcs && cycle < arrival + limit) @(posedge clk);
+  check(cycle >= arrival, $sformatf(
+        "block answered %0d cycles before the new phase reached it", arrival - cycle));
+  wait_state(LinkUp, limit, "bring-up in the new phase");
+  state_expect(LinkUp, 0, "new phase");
+  up = peer_state == PeerUp && errors == 0;
+endtask
+
+task automatic test_stale_words();
+  tb_link_peer_packet old_packet = make_packet(40);
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(1024, afc_cycle);
+
+  // The peer's INIT timer runs out just before the block's AFC reaches it.
+  // It then goes up and sends its AFC and frame 0.
+  wait_until(afc_cycle + link_latency - 4);
+  push_word(make_init(StaleSize, 1'b1, 1, 1), 1'b1);
+  wait_until(afc_cycle + link_latency);
+  push_word(make_afc(8'hFF, BufWords, 1), 1'b1);
+  push_packet_frame(0, old_packet, 0, 40, 1'b1, 1'b1);
+
+  stale_reset(1024, 9, first_init);
+  stale_expect_init("stale INIT, AFC and frame", 1, 1, StaleSize);
+  stale_new_phase(3000, up);
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+task automatic test_stale_init_alone();
+  bit heard = plusarg_int("HEARD", 1) != 0;
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(1024, afc_cycle);
+  wait_until(afc_cycle + link_latency - 4);
+  push_word(make_init(StaleSize, heard, 1, heard ? 1 : 0), 1'b1);
+  stale_reset(1024, 1, first_init);
+  stale_expect_init("stale INIT", 0, 0, StaleSize);
+  stale_new_phase(3000, up);
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+// At the least INIT_TIMER the stale words end one cycle before the quiet time
+// does, and the peer's new INIT arrives in the next cycle.
+task automatic test_stale_min_timer();
+  tb_link_peer_packet old_packet = make_packet(40);
+  int timer = init_timer_minimum();
+  longint unsigned afc_cycle;
+  longint unsigned first_init;
+  bit up;
+  stale_first_session(timer, afc_cycle);
+  dut_reset();
+  set_timers(.init_timer(timer));
+  enable();
+  wait_for(seen_inits, 1, 40, "first INIT after the reset");
+  first_init = dut_last_init_cycle;
+
+  wait_until(first_init + timer - 9 - link_latency);
+  push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+  push_word(make_afc(8'hFF, BufWords, 1), 1'b1);
+  push_packet_frame(0, old_packet, 0, 40, 1'b1, 1'b1);
+  check(rx_queue[$].due == first_init + timer - 1, $sformatf(
+        "last stale word due %0d cycles after the first INIT, expected %0d",
+        rx_queue[$].due - first_init,
+        timer - 1
+        ));
+  wait_until(first_init + timer - link_latency);
+  stale_new_phase(3 * timer + 1000, up);
+  check(up_rx_packets + up_rx_cut_packets == 0, "stale packet delivered upstream");
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS for the stale frame");
+  if (!up) return;
+  traffic(6, 6, 1, 600);
+  finish_checks();
+endtask
+
+// A stale flagged INIT swept across the end of the quiet time, at the least
+// INIT_TIMER. The quiet time ends INIT_TIMER cycles after the PHY took the
+// first INIT, which HOLD delays.
+task automatic test_stale_quiet_edge();
+  int hold = plusarg_int("HOLD", 0);
+  int timer = init_timer_minimum();
+  peer_auto = 1'b0;
+  link_latency = StaleLatency;
+  for (int offset = -4; offset <= 4; offset++) begin
+    longint unsigned start;
+    longint unsigned first_init;
+    longint arrival;
+    bit taken;
+    string outcome;
+    dut_reset();
+    set_timers(.init_timer(timer));
+    check_init_period = hold == 0;
+    phy_tx_hold = hold > 0;
+    enable();
+    start = cycle;
+    if (hold > 0) begin
+      wait_cycles(hold);
+      phy_tx_hold = 1'b0;
+    end
+    wait_for(seen_inits, 1, 40, "first INIT");
+    first_init = dut_last_init_cycle;
+    check(first_init >= start + hold, $sformatf(
+          "first INIT left %0d cycles after enable with the PHY held for %0d", first_init - start, hold
+          ));
+
+    arrival = longint'(first_init) + timer + offset;
+    wait_until(arrival - int'(link_latency));
+    push_word(make_init(BufWords, 1'b1, 1, 1), 1'b1);
+    check(rx_queue[$].due == arrival, "stale INIT placed wrong");
+    wait_cycles(link_latency + 60);
+    taken = seen_afcs > 0;
+    outcome = taken ? "taken" : "ignored";
+    note($sformatf("stale INIT %0d cycles from the end of the quiet time %s", offset, outcome));
+    check(taken == (offset >= 0), $sformatf(
+          "INIT %0d cycles from the end of the quiet time %s", offset, outcome));
+    state_expect(taken ? LinkUp : LinkInit, 0, $sformatf("offset %0d", offset));
+    check(seen_inits_heard == 0, $sformatf("offset %0d: INIT with the heard flag sent", offset));
+  end
+endtask
+
+// ENGINE RUN SIGNAL
+// The engine is reset after the given beat of a packet to the block.
+task automatic test_run_tx_cut();
+  int beats = plusarg_int("BEATS", 20);
+  int payload = 64;
+  int frames;
+  start_link(.max_payload(payload));
+  traffic(4, 4, 1, 300);
+  drain();
+  reg_write(RegIntCause, 32'hFF);
+  frames = seen_new_frames;
+
+  engine_cut_beat = beats;
+  dut_send(1000);
+  dut_send(300);
+  wait_for(engine_resets, 1, 2000, "engine reset");
+  drain();
+  wait_cycles(100);
+  check(seen_new_frames == frames + 8 * beats / payload + 5, $sformatf(
+        "%0d frames after the engine reset, expected %0d closed and 5 of the next packet",
+        seen_new_frames - frames,
+        8 * beats / payload
+        ));
+  counter_expect(CntTxDiscards, 1, "TX_DISCARDS");
+  cause_expect(8'h80, "packet ended");
+  state_expect(LinkUp, 0, "after the engine reset");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// The engine is reset in the middle of a packet from the block, and again with
+// the first beat of the next one offered and not taken.
+task automatic test_run_rx_cut();
+  int taken = plusarg_int("BEATS", 5);
+  int whole;
+  start_link();
+  traffic(4, 4, 1, 300);
+  drain();
+  reg_write(RegIntCause, 32'hFF);
+  whole = up_rx_packets;
+
+  up_rx_beat_budget = taken;
+  peer_queue_packet(2000);
+  peer_queue_packet(700);
+  for (int i = 0; i < 1000 && !(up_rx_beat_budget == 0 && up_rx_valid); i++) @(posedge clk);
+  check(up_rx_beat_budget == 0 && up_rx_valid, "next beat not offered");
+  wait_cycles(10);
+  engine_reset();
+  check(up_rx_ended_packets == 1, "no packet open at the engine reset");
+  up_rx_beat_budget = -1;
+  drain();
+  wait_cycles(100);
+  check(up_rx_packets == whole + 1 && up_rx_cut_packets == 0, $sformatf(
+        "%0d whole and %0d cut packets after the engine reset, expected 1 and 0",
+        up_rx_packets - whole,
+        up_rx_cut_packets
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS");
+  cause_expect(8'h80, "rest of the packet discarded");
+  state_expect(LinkUp, 0, "after the engine reset");
+
+  up_rx_hold = 1'b1;
+  peer_queue_packet(500);
+  for (int i = 0; i < 1000 && !up_rx_valid; i++) @(posedge clk);
+  check(up_rx_valid, "first beat not offered");
+  wait_cycles(10);
+  engine_reset();
+  up_rx_hold = 1'b0;
+  drain();
+  wait_cycles(100);
+  check(up_rx_packets == whole + 2 && up_rx_ended_packets == 1, $sformatf(
+        "packet offered at the engine reset: %0d whole, %0d ended",
+        up_rx_packets - whole - 1,
+        up_rx_ended_packets - 1
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS after a packet not yet taken");
+  traffic(4, 4, 1, 300);
+  finish_checks();
+endtask
+
+// A frame with the first flag reaches delivery while a packet is open there.
+task automatic test_run_rx_first_open();
+  tb_link_peer_packet open_packet;
+  tb_link_peer_packet next_packet;
+  manual_up(600);
+  reg_write(RegIntCause, 32'hFF);
+
+  open_packet = make_packet(400);
+  next_packet = make_packet(100);
+  up_rx_expect.push_back(open_packet);
+  up_rx_expect.push_back(next_packet);
+  up_rx_cuts_allowed = 1;
+  push_packet_frame(0, open_packet, 0, 256, 1'b1, 1'b0);
+  push_packet_frame(1, next_packet, 0, 100, 1'b1, 1'b1);
+  wait_cycles(link_latency + 300);
+  check(up_rx_cut_packets == 1 && last_cut_bytes == 256 && up_rx_packets == 1
+          && up_rx_expect.size() == 0, $sformatf(
+        "%0d cut packets (last after %0d bytes) and %0d whole, %0d still expected",
+        up_rx_cut_packets,
+        last_cut_bytes,
+        up_rx_packets,
+        up_rx_expect.size()
+        ));
+  counter_expect(CntRxDiscards, 1, "RX_DISCARDS");
+  counter_expect(CntFramesReceived, 2, "FRAMES_RECEIVED");
+  cause_expect(8'h80, "packet cut by a first frame");
+
+  // Two frames open the packet, and the next packet's frame is committed
+  // while the upper side holds them all.
+  up_rx_hold = 1'b1;
+  open_packet = make_packet(600);
+  next_packet = make_packet(60);
+  up_rx_expect.push_back(open_packet);
+  up_rx_expect.push_back(next_packet);
+  up_rx_cuts_allowed = 1;
+  push_packet_frame(2, open_packet, 0, 256, 1'b1, 1'b0);
+  push_packet_frame(3, open_packet, 256, 256, 1'b0, 1'b0);
+  push_packet_frame(4, next_packet, 0, 60, 1'b1, 1'b1);
+  wait_cycles(link_latency + 200);
+  counter_expect(CntFramesReceived, 5, "FRAMES_RECEIVED with the upper side held");
+  up_rx_hold = 1'b0;
+  wait_cycles(300);
+  check(up_rx_cut_packets == 2 && last_cut_bytes == 512 && up_rx_packets == 2
+          && up_rx_expect.size() == 0, $sformatf(
+        "%0d cut packets (last after %0d bytes) and %0d whole, %0d still expected",
+        up_rx_cut_packets,
+        last_cut_bytes,
+        up_rx_packets,
+        up_rx_expect.size()
+        ));
+  counter_expect(CntRxDiscards, 2, "RX_DISCARDS");
+
+  // Charges 32, 13, 32, 32 and 8 words
+  reg_expect(RegCredit, (BufWords + 117) << 16, 32'hFFFF_0000, "CREDIT limit advertised");
+  check(dut_last_limit == BufWords + 117, $sformatf(
+        "last AFC limit %0d, expected %0d", dut_last_limit, BufWords + 117));
+  state_expect(LinkUp, 0, "after the cut packets");
+endtask
+
+// The block is reset in mid-packet both ways. In the first cycle after the
+// reset the engine offers a new packet and reads a register.
+task automatic test_run_reset_first_cycle();
+  bit [31:0] value;
+  bit run_in_reset;
+  bit run_first;
+  bit ready_first;
+  bit valid_first;
+  bit offered_first;
+  int whole;
+  start_link();
+  dut_send(8000);
+  dut_send(200);
+  peer_queue_packet(8000);
+  for (int i = 0; i < 5000 && !(up_tx_offset > 800 && up_rx_current.size() > 800); i++)
+    @(posedge clk);
+  check(up_tx_offset > 800 && up_rx_current.size() > 800, "no packet open both ways");
+  allow_loss = 1'b1;
+
+  fork
+    dut_reset();
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      run_in_reset = up_run;
+    end
+  join
+  fork
+    reg_read_now(RegStatus, value);
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      run_first   = up_run;
+      ready_first = up_tx_ready;
+      valid_first = up_rx_valid;
+      offered_first = up_tx_valid;
+    end
+  join
+  check(!run_in_reset, "up_run_o high in reset");
+  check(run_first, "up_run_o low in the first cycle after reset");
+  check(!ready_first, "upper transmit ready in the first cycle after reset");
+  check(!valid_first, "upper receive valid in the first cycle after reset");
+  check(value[1:0] == LinkDown, $sformatf("STATUS in the first cycle after reset 0x%08x", value));
+  check(offered_first && up_tx_offset == 0 && up_tx_queue.size() == 1,
+        "the engine offered no new packet in the first cycle after reset");
+
+  set_timers();
+  enable();
+  wait_state(LinkUp, 5000, "bring-up after the reset");
+  wait_cycles(200);
+  allow_loss = 1'b0;
+  whole = up_rx_packets;
+  traffic(8, 8, 1, 2000);
+  drain();
+  check(up_rx_packets == whole + 8, $sformatf("%0d of 8 packets whole upstream", up_rx_packets - whole));
+  state_expect(LinkUp, 0, "after the reset");
+  counter_expect(CntProtocolErrors, 0, "PROTOCOL_ERRORS");
+  check_tx_counters();
 endtask
