@@ -22,6 +22,9 @@ module mo_link_fv_replay_check
     input logic                      push_ready_i,
     input logic   [BufAddrWidth-1:0] push_addr_i,
     input bytes_t                    push_bytes_i,
+    input logic                      rewind_i,  // open frame taken back
+    input logic   [BufAddrWidth-1:0] rewind_addr_i,
+    input frame_words_t              rewind_words_i,
 
     // Sender
     input logic                            free_valid_i,
@@ -101,7 +104,8 @@ module mo_link_fv_replay_check
 
   // WATCHED WORDS
   // A word is written by the framer, held once its frame is pushed, and free
-  // again when that frame is freed. At link down the words in use are released.
+  // again when that frame is freed or, still unpushed, taken back with its
+  // open frame. At link down the words in use are released.
   // They may be read to finish the frame on the PHY, and they are free from the
   // next session on.
   typedef enum logic [1:0] {
@@ -126,7 +130,9 @@ module mo_link_fv_replay_check
     logic                    unpushed;
     logic                    held;
     logic                    released;
+    logic                    taken_back;
     logic [BufAddrWidth-1:0] offset;
+    logic [BufAddrWidth-1:0] rewind_offset;
 
     assign unpushed = word_q[w] == WordWritten;
     assign held = word_q[w] == WordHeld;
@@ -136,6 +142,8 @@ module mo_link_fv_replay_check
     assign written = wr_i && wr_addr_i == watch_i[w];
     assign covered = push_fire && 32'(offset) < 32'(frame_words(push_bytes_i));
     assign freed = free_valid_i && held && frame_q[w] == free_count_q;
+    assign rewind_offset = watch_i[w] - rewind_addr_i;
+    assign taken_back = rewind_i && unpushed && 32'(rewind_offset) < 32'(rewind_words_i);
 
     assign write_bad[w] = written && word_q[w] != WordFree && !released;
     assign push_bad[w] = covered && !unpushed && !written;
@@ -159,7 +167,7 @@ module mo_link_fv_replay_check
         size_q[w]  <= frame_words(push_bytes_i);
       end else if (written) begin
         word_q[w] <= WordWritten;
-      end else if (freed) begin
+      end else if (freed || taken_back) begin
         word_q[w] <= WordFree;
       end
     end
