@@ -557,14 +557,16 @@ tests are described in ``doc/link_verification.rst``, and they run in
    * - M-2
      - Both ends start again at phase 1 after a reset, so a word from before
        the reset can still echo the current phase (model case
-       ``link_reset_phase_repeats``).
-     - moderate
+       ``link_reset_phase_repeats``). A stale INIT then takes the end up, the
+       stale AFC opens the session and an old packet is delivered.
+     - serious
      - Control state stays reset, so time must tell old words from new. A
        peer INIT is heard only after a quiet time of ``INIT_TIMER`` cycles
        from the first INIT of the phase, and ``INIT_TIMER`` has a lower bound
        that lets every word the peer sent before it took in that INIT arrive
        first.
-     - model run ``link_resets``
+     - peer ``stale_words``, ``stale_init_alone``, ``stale_min_timer``,
+       ``stale_quiet_edge``; model run ``link_resets``
    * - LT-1
      - The first INIT of a phase counted as sent when the sender took it,
        while the PHY still held it, so a stale peer INIT brought the link up.
@@ -639,3 +641,66 @@ tests are described in ``doc/link_verification.rst``, and they run in
      - The specification now gives 8 cycles from the port cycle that causes
        the event.
      - none
+
+Resets of one block and interrupt outputs
+-----------------------------------------
+
+Four faults were found by reading the finished engine and link block after
+both had been laid out. Each fix was checked by a test that fails on the RTL
+before it, and every test named below runs in ``make ci``. The tests of the run signals were written from the two
+specifications by verifiers who did not read the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RB-1
+     - The engine is reset alone in an 8 KiB Data Out. The link block still
+       holds the packet open and takes the engine's next Command as its
+       end, so the device gets one merged packet and the Command is lost.
+     - serious
+     - Each block drives a run output that is low in its reset. The link
+       block ends an open upper packet when its run input is low (the open
+       frame is taken back), and a first-flag frame that reaches delivery
+       while a packet is open ends that packet with a cut beat.
+     - over the link ``reset_engine_dout``, ``reset_engine_din``,
+       ``reset_first_cycle``; peer ``run_tx_cut``, ``run_rx_cut``,
+       ``run_rx_first_open``; framer bench ``framer_run``,
+       ``framer_run_flush``; receiver bench ``rx_unit_run``,
+       ``rx_unit_first_cut``
+   * - RB-2
+     - The link block is reset alone in a Data Out. It takes the engine's
+       remaining beats as a new packet, so data reaches the device as a
+       header. A Data In cut by the same reset is read with the next packet
+       as one, and both are lost.
+     - serious
+     - The engine ends an open transmit packet when its run input is low
+       (the rest is drained, not offered) and ends an open receive packet as
+       cut short (error 0x15).
+     - over the link ``reset_link_dout``, ``reset_link_din``; top-level
+       ``link_cut_data_out``, ``link_cut_data_in``, ``link_cut_response``,
+       ``engine_reset_alone``, ``link_run_idle``; run bench ``run_tx_*``,
+       ``run_rx_*``
+   * - RB-3
+     - In the small configuration a Query write's local grant switches the
+       RTT grant queue's input while an RTT grant waits, and the FIFO's
+       stable-input assertion stops the run, although nothing is lost. The
+       Data In release queue of the DMA list walker has the same priority
+       mux in front of it.
+     - minor
+     - The FIFO's stable-input check can be left off per instance, and is
+       off for those two queues. Each source's own handshake is checked at
+       the unit's ports instead.
+     - RTT bench ``rtt_unit_query_behind_full_queue``
+   * - RB-4
+     - ``irq_o`` was an OR of register outputs and a compare of TM_CQ, so a
+       TM_CQ write could pulse another CQ's interrupt within a cycle.
+     - moderate
+     - Every ``irq_o`` bit comes from a register, one cycle later than
+       before, as the specification states.
+     - ``make lint`` structural check of both tops' ``irq_o``

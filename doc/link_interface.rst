@@ -458,8 +458,9 @@ Bring-up
   the sender had taken (see Word choice) has been sent.
 - Every entry to Init steps the block's 8-bit phase number by one (modulo
   256). It is 0 after reset, so the first Init phase after reset is phase 1.
-- In Init the block sends INIT at once, again every ``INIT_TIMER`` cycles, and
-  at once when it first hears the peer or hears a new peer phase. INIT
+- In Init the block sends INIT at once, again ``INIT_TIMER`` cycles after the
+  sender took the last one, and at once when it first hears the peer or hears
+  a new peer phase. INIT
   carries the receive buffer size, the block's phase, the heard flag and,
   with the flag, the peer phase it heard. The first INIT of every Init phase
   has the flag clear.
