@@ -258,7 +258,7 @@ is low, so the first two cycles are not checked.
        packet, at least 20 resets with some over a first beat offered and
        not taken and some over a packet waiting at the link
 
-On the engine with its run ports every line passes in Verilator (0.5 to 22 s
+On the engine with its run ports every line passes in Verilator (under 25 s
 each) and in the simulator. With ``link_run_i`` tied high in a copy of the
 testbench, as for an engine without the port, three tests fail:
 
