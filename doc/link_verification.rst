@@ -456,3 +456,9 @@ run on the framer bench, because inside the block the sender never holds push
 ready low while the framer offers a frame. The
 Init phase change and the review fixes moved the lines of 16 rows without
 changing their text, and their line numbers were updated.
+
+The quiet time and the run signals moved the lines of eleven more rows, whose
+line numbers were followed. m049's line, the acceptance of the first INIT of
+a phase, was rewritten, so the row left the table and ``draw.py --units link
+--count 1`` drew m067 (a data row in the framer) in its place. The link rows
+now hold 14 control and 16 data rows, and m067 is killed by its drawn test.

@@ -411,6 +411,10 @@ by ``tm_escalation_fatal``, and m032 and m033 got new unit tests
 (``tm_unit_esc_answered_in_target`` and ``dma_walk_yield``) that pass on the
 design and fail on the mutant.
 
+The link run signals, the receive cut and the FIFO's input check moved the
+lines of eight engine rows (m001, m002, m004, m013, m016, m028, m030 and
+m035) without changing their text, and their line numbers were followed.
+
 A survivor is waived only when eqy proves it equivalent. ``make
 mutant-equiv`` copies ``rtl/`` twice, applies the mutant's row to the second
 copy and runs eqy on the mutated module from its ``.eqy`` file in
