@@ -72,6 +72,9 @@ Link-layer engine below).
   Logical Unit Reset and Target Reset to a device-lost verdict, and a tag
   retires only when the device or a task management result has answered it
   and its data has drained.
+- Run signals to the link layer (`link_run_o`, `link_run_i`). A reset of the
+  engine or of the link layer alone ends the packets open between the two,
+  so no UPIU is merged with the next or cut into a header.
 
 ## Documents
 
@@ -176,21 +179,19 @@ from the RAM wrappers) meets the clock. The synthesizer builds the netlist for
 
 | Figure | Result |
 | --- | --- |
-| Cells | 334,875, of them 72,288 registers |
-| Area | 72,337 um2 |
-| Worst slack | 84.7 ps, from an input |
-| Worst slack between registers | 130.7 ps |
+| Cells | 334,846, of them 72,339 registers |
+| Area | 72,381 um2 |
+| Worst slack | 50.9 ps, between registers |
+| Worst slack from an input | 131.4 ps |
 | Failing endpoints | 0 |
-| Layout estimate | met with 153 ps to spare |
+| Layout estimate | met with 135 ps to spare |
 
 | Start | End | Slack |
 | --- | --- | --- |
-| `link_tx_ready_i` | `u_tm/expired_q[2]` | 84.7 ps |
-| `link_tx_ready_i` | `u_tm/expired_q[53]` | 86.9 ps |
-| `link_tx_ready_i` | `u_tm/expired_q[55]` | 89.7 ps |
-| `u_rtt/cur_tag_q[1]` | `u_rtt/lost_tag_q[5]` | 130.7 ps |
-| `u_dma/u_list.work_addr_q[7]` | `u_dma/u_list.work_addr_q[30]` | 132.5 ps |
-| `u_dma/u_axi_wr.id_report_q[10]` | `u_dma/err_out_q` | 154.0 ps |
+| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[136]` | 50.9 ps |
+| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[137]` | 51.0 ps |
+| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[133]` | 51.6 ps |
+| `axi_rsp_i[135]` | `u_dma/u_axi_rd.r_row_q[7]` | 131.4 ps |
 
 Proofs at 4 tags, 2 queues and 2 grants (`make formal`, details in
 `doc/verification.rst`): all four properties are proved unbounded, by
@@ -227,30 +228,31 @@ Sign-off runs). All of them ran on the RTL of this release.
 
 | Check | Target | Result | Target of make |
 | --- | --- | --- | --- |
-| Whole-design synthesis | no failing endpoint at 600 MHz | 84.7 ps worst slack, no failing endpoint | `make synth`, `make synth-check` |
+| Whole-design synthesis | no failing endpoint at 600 MHz | 50.9 ps worst slack, no failing endpoint | `make synth`, `make synth-check` |
 | Layout by unit | every net routed, no DRC or antenna violation, no negative slack at WC and BC | 9 of 9 units pass | `make pnr` |
 | Routed netlists | equal to the unit's RTL | 9 of 9 equivalent | `make pnr` |
-| Gate-level test | `tur` passes on the whole netlist from X, every control output known after reset | passed, 46 of 46 outputs known on all 835 cycles | `make gate-test` |
+| Gate-level test | `tur` passes on the whole netlist from X, every control output known after reset | passed, 47 of 47 outputs known on all 835 cycles | `make gate-test` |
 | Waived mutant | proved equivalent | m025 proved by eqy in an earlier run, its module unchanged since | `make mutant-equiv` |
 
 The engine is far over 40,000 cells, so it is laid out unit by unit from one
 configuration and one SDC (`syn/config.mk`, `syn/constraints.sdc`). `make pnr`
 takes each unit through synthesis, layout and the equivalence check of its
 routed netlist, and `make pnr-table` prints the table below from the reports.
-The units ran side by side with 1 or 2 threads each, so the layout times are
-long.
+Every unit was laid out again on the RTL of this tree, two or three side by
+side with 2 or 3 threads each. The six units whose logic did not change gave
+the same figures as before.
 
 | Unit | Cells | Cells placed | Macros | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Antenna | Unrouted nets | Routed netlist | Layout (s) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mo_regs` | 37,446 | 55,002 | 0 | 457.9 | 540.4 | 43.8 | 13.6 | 0 | 0 | 0 | equivalent | 1,183 | pass |
-| `mo_cpl` | 35,220 | 49,761 | 4 | 371.4 | 496.2 | 39.8 | 8.5 | 0 | 0 | 0 | equivalent | 1,016 | pass |
-| `mo_sqf` | 26,715 | 34,328 | 0 | 566.0 | 876.9 | 36.2 | 18.4 | 0 | 0 | 0 | equivalent | 476 | pass |
-| `mo_tag` | 10,365 | 14,541 | 3 | 497.7 | 563.1 | 34.8 | 19.9 | 0 | 0 | 0 | equivalent | 201 | pass |
-| `mo_tx` | 4,556 | 6,512 | 0 | 332.9 | 480.3 | 16.8 | 19.5 | 0 | 0 | 0 | equivalent | 173 | pass |
-| `mo_rx` | 18,127 | 22,594 | 2 | 538.5 | 861.0 | 44.2 | 14.1 | 0 | 0 | 0 | equivalent | 394 | pass |
-| `mo_dma` | 69,467 | 105,550 | 59 | 16.2 | 344.6 | 54.9 | 8.6 | 0 | 0 | 0 | equivalent | 1,346 | pass |
-| `mo_rtt` | 26,644 | 33,553 | 1 | 288.4 | 541.7 | 28.2 | 12.7 | 0 | 0 | 0 | equivalent | 446 | pass |
-| `mo_tm` | 120,932 | 152,344 | 0 | 116.1 | 524.5 | 44.0 | 11.3 | 0 | 0 | 0 | equivalent | 1,398 | pass |
+| `mo_regs` | 37,446 | 55,002 | 0 | 457.9 | 540.4 | 43.8 | 13.6 | 0 | 0 | 0 | equivalent | 187 | pass |
+| `mo_cpl` | 35,175 | 49,876 | 4 | 466.4 | 819.1 | 39.7 | 9.4 | 0 | 0 | 0 | equivalent | 130 | pass |
+| `mo_sqf` | 26,715 | 34,328 | 0 | 566.0 | 876.9 | 36.2 | 18.4 | 0 | 0 | 0 | equivalent | 90 | pass |
+| `mo_tag` | 10,365 | 14,541 | 3 | 497.7 | 563.1 | 34.8 | 19.9 | 0 | 0 | 0 | equivalent | 50 | pass |
+| `mo_tx` | 4,606 | 6,529 | 0 | 352.6 | 487.1 | 17.2 | 19.6 | 0 | 0 | 0 | equivalent | 48 | pass |
+| `mo_rx` | 18,425 | 23,240 | 2 | 558.8 | 872.6 | 38.9 | 14.0 | 0 | 0 | 0 | equivalent | 76 | pass |
+| `mo_dma` | 69,467 | 105,550 | 59 | 16.2 | 344.6 | 54.9 | 8.6 | 0 | 0 | 0 | equivalent | 493 | pass |
+| `mo_rtt` | 26,644 | 33,553 | 1 | 288.4 | 541.7 | 28.2 | 12.7 | 0 | 0 | 0 | equivalent | 89 | pass |
+| `mo_tm` | 120,932 | 152,344 | 0 | 116.1 | 524.5 | 44.0 | 11.3 | 0 | 0 | 0 | equivalent | 548 | pass |
 
 `mo_dma` has the least setup slack at WC (16.2 ps), on the path from its Data
 In beat input (`din_beat_i`) to the Data In hold register, which carries the
@@ -305,6 +307,9 @@ Features:
   earlier phase or from before a reset never bring an end up.
 - Link down on a peer restart, the replay limit or a protocol error, with the
   flushes of the specification. Automatic or software restart.
+- Run signals to the transport (`up_run_o`, `up_run_i`). A reset of either
+  side ends the upper packets open between them, and the peer ends a packet
+  whose last frame never came with a cut beat before the next first frame.
 - 16 event counters and 8 interrupt causes.
 - 4 KiB replay and receive buffers in register file macros behind the common
   RAM wrapper, each with one word in and one word out per cycle.
@@ -321,21 +326,23 @@ Target measurements, two ends facing each other through 64-cycle channels
 | Replay start | first replay word within 48 cycles of the NAC | at most 42 cycles over 16 NACs, each during a 256-byte frame | `perf_replay_start` |
 
 Synthesis of `mo_link` at 600 MHz (`make synth-link`, ASAP7 slow corner,
-in `make ci`) meets the clock: 23,610 cells of which 5,468 registers,
-5,895 um2, 142.2 ps worst slack and no failing endpoint. The whole top is
+in `make ci`) meets the clock: 23,998 cells of which 5,558 registers,
+5,962 um2, 85.4 ps worst slack (from the upper receive ready input, which
+carries the chip-level input budget), 173.6 ps between registers and
+macros, and no failing endpoint. The whole top is
 laid out (`make pnr-link`), and its routed netlist is proved equal to its RTL.
 
 | Layout check | Result |
 | --- | --- |
-| Standard cells placed, macros | 30,670 cells, 8 register file macros, 15,343 um2 die |
-| Setup slack, WC and BC | 224.9 ps and 705.8 ps |
-| Hold slack, WC and BC | 42.4 ps and 9.4 ps |
+| Standard cells placed, macros | 30,707 cells, 8 register file macros, 15,514 um2 die |
+| Setup slack, WC and BC | 242.1 ps and 720.5 ps |
+| Hold slack, WC and BC | 38.7 ps and 10.2 ps |
 | Router DRC, antenna, unrouted nets | 0, 0, 0 |
 | Routed netlist | equivalent to the RTL |
 
 The gate-level run (`make gate-test-link`) runs `pair_random` seed 1 on two
-copies of the netlist from X: the test passes and all 11 control outputs of
-each end are known on every cycle after reset.
+copies of the netlist from X: the test passes and all 12 control outputs of
+each end are known on all 16,588 cycles after reset.
 
 | Check | Result | Target of make |
 | --- | --- | --- |
@@ -418,10 +425,10 @@ known failure of the engine's list (`perf_write_latency_busy` seed 4).
 - Link-layer engine: no random test mixes restarts with words of an earlier
   phase left in the channel. The directed tests send such words one at a
   time.
-- Link-layer engine: nine scripted-peer tests (`bringup_basic`,
-  `bringup_stale_init`, `bringup_stale_echo`, `init_new_phase_replaces`,
-  `rx_missing_first`, `rx_long_frame`, `cause_write_meets_event`,
-  `disable_meets_commit` and `credit_wrap`) answer the block's first INIT at
-  once and expect the flagged INIT within a round trip. The quiet time of
-  the specification's bring-up rules forbids that, so they fail until they
-  wait `INIT_TIMER` cycles first.
+- The testbench over the link gives each link end a reset of its own, but
+  only the engine's and the host-side end's resets are tested, because the
+  device model does not follow the device-side end's run output.
+- Link-layer engine: bring-up waits out the quiet time, so an end comes up
+  no sooner than `INIT_TIMER` cycles after its first INIT of a phase, and
+  words from before a reset of both ends are kept out only while
+  `INIT_TIMER` meets the specification's lower bound for the channel in use.
