@@ -700,11 +700,11 @@ module tb_link_bridge #(
   end
 
   function automatic bit runs_test(string name);
-    return tb_link_reset_tests::owns(name);
+    return tb_link_bridge_tests::owns(name);
   endfunction
 
   function automatic tb_top_pkg::tb_tests make_tests(virtual tb_ctl_if vif, longint unsigned seed);
-    tb_link_reset_tests tests;
+    tb_link_bridge_tests tests;
     tests = new(vif, seed);
     return tests;
   endfunction

@@ -17,5 +17,5 @@ package tb_link_ufshc_pkg;
 
   tb_link_access g_link;
 
-  `include "tb_link_reset_tests.svh"
+  `include "tb_link_bridge_tests.svh"
 endpackage

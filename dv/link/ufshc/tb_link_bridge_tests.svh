@@ -1,4 +1,4 @@
-class tb_link_reset_tests extends tb_tests;
+class tb_link_bridge_tests extends tb_tests;
   localparam int HostEnd = 0;
   localparam int DeviceEnd = 1;
   localparam int unsigned ResetBeat = 200;   // beats of the cut packet taken before a reset
