@@ -139,7 +139,7 @@ entries at odd alignment, out-of-order and in-order memory returns
 | --- | --- | --- | --- |
 | Receive ready low, 32 reads of 64 KiB, 32 KiB Data In | at most 5% | 0.06% to 0.07% at 1 queue with 4 tags and at 32 queues with 256 tags | `perf_read_q1`, `perf_read_q32` |
 | First Data Out beat after an RTT, 64 KiB write as 24, 32 and 8 KiB | memory latency + 24 (175 cycles) | 169 to 172 cycles at 1 queue, 171 to 172 at 32 queues | `perf_write_latency_q1`, `perf_write_latency_q32` |
-| The same with descriptor and response traffic on other queues | memory latency + 24 | 171 to 174 cycles at seeds 1 to 6 in both memory orders, of which the engine's own part (RTT to the read's AR, plus the first R beat to the header) is at most 23, except 177 cycles at seed 4 with out-of-order returns in Verilator (known issue) | `perf_write_latency_busy` |
+| The same with descriptor and response traffic on other queues | memory latency + 24 | 172 to 174 cycles at seeds 1 to 6 in both memory orders, of which the engine's own part (RTT to the read's AR, plus the first R beat to the header) is at most 23, except 177 cycles at seed 4 with out-of-order returns in Verilator (known issue) | `perf_write_latency_busy` |
 | Data Out fill, 16 writes in flight | at least 90% | 99.92% to 99.95% at 1 queue (4 in flight), 99.97% to 100% at 32 queues | `perf_write_fill_q1`, `perf_write_fill_q32` |
 | 16 AXI reads outstanding | 16, and no read accepted beyond them | 16 open (10 Data Out and 6 descriptor reads) for 23,786 cycles out of order and 11,450 in order, none accepted beyond them, every burst whole (4,648 and 4,623 R beats for as many AR beats) | `axi_reads_full` |
 | Logical Unit Reset walk over 256 tags | within 300 cycles of the doorbell | request's first beat 264 cycles after the doorbell at 32 queues with 256 tags and at 1 queue with 4 tags, 264 with seven slots walking | `tm_lu_reset_other_lun`, `tm_walk_join` |
@@ -162,14 +162,14 @@ simulator):
 
 | Seed | Peak live tags | Grants, one tag / all tags | Data In / RTT / Data Out packets | Commands aborted at the device | Result |
 | --- | --- | --- | --- | --- | --- |
-| 1 | 256 | 4 / 48 | 872 / 585 / 876 | 363 | pass |
-| 2 | 219 | 4 / 51 | 466 / 746 / 1,174 | 329 | pass |
-| 3 | 207 | 4 / 49 | 901 / 669 / 1,074 | 330 | pass |
-| 4 | 201 | 4 / 50 | 546 / 722 / 1,075 | 368 | pass |
-| 5 | 236 | 4 / 50 | 1,574 / 561 / 851 | 295 | pass |
-| 6 | 231 | 4 / 52 | 735 / 669 / 1,046 | 333 | pass |
-| 7 | 228 | 4 / 51 | 1,193 / 699 / 1,060 | 293 | pass |
-| 8 | 219 | 4 / 47 | 1,025 / 539 / 809 | 341 | pass |
+| 1 | 232 | 4 / 49 | 1,024 / 704 / 1,161 | 291 | pass |
+| 2 | 234 | 4 / 50 | 426 / 722 / 1,091 | 367 | pass |
+| 3 | 211 | 4 / 48 | 1,086 / 688 / 1,098 | 330 | pass |
+| 4 | 204 | 4 / 50 | 602 / 775 / 1,238 | 334 | pass |
+| 5 | 222 | 4 / 50 | 1,381 / 535 / 826 | 303 | pass |
+| 6 | 247 | 4 / 50 | 629 / 648 / 1,039 | 370 | pass |
+| 7 | 202 | 4 / 52 | 1,285 / 683 / 1,047 | 301 | pass |
+| 8 | 233 | 4 / 48 | 1,168 / 574 / 910 | 308 | pass |
 
 Synthesis of the whole design at 600 MHz (`make synth-check`, the same run as
 `make synth` with a failing endpoint made an error, ASAP7 slow corner, macros
@@ -206,15 +206,14 @@ k-induction or abc pdr, in 12 jobs.
 
 Mutants (`make mutants`): 30 one-line faults drawn across the engine's units, 29 killed and one waived as equivalent (`dv/mutants/waivers.tsv`). The same table holds 30 rows over the link block (Link-layer engine below). The waived one, m025, is proved equivalent by eqy (`make mutant-equiv`). For this release five rows left the table because their lines were rewritten, and m032 to m036 were drawn in their place (`doc/verification.rst`).
 
-Coverage (`make coverage`, the whole test list and the unit benches): 98.6% of RTL lines (1,863 of 1,889) and 97.4% of branches (1,686 of 1,731), 94 of the 96 cover points of `dv/coverage/points.tsv`, with the two 32 MiB points in `dv/coverage/known_misses`.
+Coverage (`make coverage`, the whole test list and the unit benches): 98.6% of RTL lines (1,875 of 1,901) and 97.7% of branches (1,716 of 1,757), 94 of the 96 cover points of `dv/coverage/points.tsv`, with the two 32 MiB points in `dv/coverage/known_misses`.
 
-`bash .ci/run` on a clean clone of the release RTL ran for 1,174 s on
-8 cores. 130 instrumented unit and top-level runs and 44 runs in the second
-simulator passed, every proof passed, synthesis met the clock, and the
-mutants took 808 s beside the rest. The one failure, `perf_write_latency_busy`
-at seed 4 with out-of-order returns (177 cycles), has been added to
-`dv/tests/known_issues` since, together with the runner's support for naming
-one line of a test list there, and the run was not repeated.
+`bash .ci/run` on a clean clone of this tree ran for 878 s on 8 cores, with
+the link block's checks beside the engine's. 153 instrumented unit and
+top-level runs and 61 runs in the second simulator passed, every proof
+passed, both syntheses met the clock, and 58 of the 60 mutants were killed
+with the two waived ones surviving. The one failure was the known issue
+`perf_write_latency_busy` at seed 4 with out-of-order returns (177 cycles).
 
 The Murphi models (`make model`) pass in five runs of up to 9.1 million
 states each, and each of their 18 counterexamples fails with its rule
@@ -322,7 +321,7 @@ Target measurements, two ends facing each other through 64-cycle channels
 | Throughput, 8 KiB packets both ways, 256-byte frames, `AFC_FRAMES` 4 | payload words on at least 90% of PHY transmit cycles | 92.75% on each end | `perf_throughput` |
 | Transmit latency, idle link, 32-byte packet | start word within 8 cycles of the last upper beat | 6 cycles | `perf_latency` |
 | Receive latency | first upper beat within 8 cycles of the first frame's end word | 7 cycles | `perf_latency` |
-| One frame in 1,000 corrupted | every packet once and in order, at least 80% of the error-free throughput | every packet once and in order, 92.29% and 92.21% against 92.75% | `perf_errors` |
+| One frame in 1,000 corrupted | every packet once and in order, at least 80% of the error-free throughput | every packet once and in order, 92.75% and 92.28% against 92.75% | `perf_errors` |
 | Replay start | first replay word within 48 cycles of the NAC | at most 42 cycles over 16 NACs, each during a 256-byte frame | `perf_replay_start` |
 
 Synthesis of `mo_link` at 600 MHz (`make synth-link`, ASAP7 slow corner,
@@ -348,14 +347,13 @@ each end are known on all 16,588 cycles after reset.
 | --- | --- | --- |
 | Proofs at the small size | commit order and credit proved unbounded by k-induction, replay buffer ownership bounded at 20 cycles | `make formal` |
 | Murphi model | six runs of up to 1.1 million states pass, and ten counterexample runs fail with their rule switched off | `make model` |
-| Coverage of `rtl/link` | 100% of lines (607 of 607) and of branches (468 of 468), 55 of 55 cover points | `make coverage` |
-| Mutants m037 to m066 | 30 drawn (15 control, 15 data), 29 killed, m041 proved equivalent and waived | `make mutants-link` |
-| Scripted-peer, pair and unit benches | 28 pair, 73 scripted-peer and 39 unit-bench lines pass in Verilator and again in the simulator (280 runs) | `make link-test` |
-| The engine through two link ends | 8 of 8 lines pass (`read_96k`, `write_64k`, `rw_random` with channel faults) | `make link-ufshc-sim` |
+| Coverage of `rtl/link` | 99.7% of lines (656 of 658) and 99.8% of branches (503 of 504), 55 of 55 cover points | `make coverage` |
+| Mutants m037 to m067 | 30 rows (14 control, 16 data, m049 left when its line was rewritten), 29 killed, m041 proved equivalent and waived | `make mutants-link` |
+| Scripted-peer, pair and unit benches | 28 pair, 85 scripted-peer and 47 unit-bench lines pass in Verilator and again in the simulator (320 runs) | `make link-test` |
+| The engine through two link ends | 14 of 14 lines pass (`read_96k`, `write_64k`, `rw_random` with channel faults, and resets of the engine or of the engine's link end alone in mid-packet) | `make link-ufshc-sim` |
 
-`bash .ci/run` on a clean clone of this tree, with the link block in every
-check, ran for about 1,645 s on 8 cores. Every check passed, with the one
-known failure of the engine's list (`perf_write_latency_busy` seed 4).
+The figures of this section come from the `bash .ci/run` of the engine's
+section above, in which every link check passed.
 
 ## Known issues
 
