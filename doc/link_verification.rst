@@ -427,15 +427,15 @@ cycle in which the two meet.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from one run of ``make coverage-link`` on 8 shared
-cores, on the final RTL before the framer bench joined the run. All 134 runs
-passed.
+The figures below come from the coverage run of one ``bash .ci/run`` on
+8 cores, with the quiet time and the run signals in the RTL. All 160 runs
+passed. The two lines and one branch left are in ``mo_link_deliver``.
 
 ============================== ==================== ======
 Measure                        Result               Target
 ============================== ==================== ======
-Lines of ``rtl/link``          607 of 607 (100.0%)  90%
-Branches of ``rtl/link``       468 of 468 (100.0%)  90%
+Lines of ``rtl/link``          656 of 658 (99.7%)   90%
+Branches of ``rtl/link``       503 of 504 (99.8%)   90%
 Cover points                   55 of 55             all
 ============================== ==================== ======
 

@@ -364,18 +364,18 @@ takes about 25 s of CPU time.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the coverage run of one ``bash .ci/run`` of the
-release 1.1 RTL on 8 cores. 130 runs passed and one failed
-(``perf_write_latency_busy`` at seed 4, now a known issue), whose points are
-left out of the score.
+The figures below come from the coverage run of one ``bash .ci/run`` on
+8 cores, with the link run signals and the registered interrupts in the RTL.
+153 runs passed and one failed (``perf_write_latency_busy`` at seed 4, a
+known issue), whose points are left out of the score.
 
 ============ ================ ======================================
 Measure      Result           Target
 ============ ================ ======================================
-Lines        1,863 of 1,889   at least 90%
+Lines        1,875 of 1,901   at least 90%
              (98.6%)
-Branches     1,686 of 1,731   at least 90%
-             (97.4%)
+Branches     1,716 of 1,757   at least 90%
+             (97.7%)
 Cover points 94 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 
