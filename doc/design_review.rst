@@ -647,8 +647,9 @@ Resets of one block and interrupt outputs
 
 Four faults were found by reading the finished engine and link block after
 both had been laid out. Each fix was checked by a test that fails on the RTL
-before it, and every test named below runs in ``make ci``. The tests of the run signals were written from the two
-specifications by verifiers who did not read the RTL.
+before it, and every test named below runs in ``make ci``. The tests of the
+run signals were written from the two specifications by engineers who did
+not read the RTL.
 
 .. list-table::
    :header-rows: 1
