@@ -53,6 +53,7 @@ class tb_tests;
         bit found;
         run_path(name, found);
         if (!found) run_cover(name, found);
+        if (!found) run_reg(name, found);
         if (!found) run_link_reset(name, found);
         if (!found) tb_log::error($sformatf("unknown test %s", name));
       end
@@ -472,5 +473,6 @@ class tb_tests;
 
   `include "tb_corner_tests.svh"
   `include "tb_cover_tests.svh"
+  `include "tb_reg_tests.svh"
   `include "tb_link_reset_tests.svh"
 endclass
