@@ -240,6 +240,16 @@ These tests reach cover points that the tests above leave out.
        before CTRL.ENABLE is set
      - no run of descriptor reads of one SQ longer than its weight while
        another SQ has work, every descriptor read once
+   * - ``queue_registers``
+     - distinct base, size and control values written to every SQ and CQ,
+       sizes and counts past their limits, single-byte and half-word
+       strobes, writes and doorbells to enabled and disabled queues, writes
+       to unmapped queue addresses, then commands on eight SQ and CQ pairs
+     - reset values, every register read back in a random order against a
+       register model, unstrobed bytes kept from the same queue, base, size
+       and CQ number held while a queue is enabled, doorbells ignored and
+       pointers at reset while it is disabled, unmapped addresses reading 0,
+       a different head or tail for each queue after the commands
    * - ``coalesce_count_255``
      - 255 entries for a CQ with COUNT 255 and no timer
      - interrupt low with 254 entries, high after the 255th, low after the
