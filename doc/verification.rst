@@ -415,6 +415,15 @@ The link run signals, the receive cut and the FIFO's input check moved the
 lines of eight engine rows (m001, m002, m004, m013, m016, m028, m030 and
 m035) without changing their text, and their line numbers were followed.
 
+Two faults outside the table are run by hand. Each inverts the base select
+of a queue pick in ``mo_regs`` (``if (base_hot[q])`` made ``if
+(!(base_hot[q]))``), in ``pick_cq`` and in ``pick_sq``. Either one makes a
+queue's BASE_LO and BASE_HI read the OR of the other queues' bases, and a
+partial write to them merge with those bytes. ``queue_registers`` fails on
+each at seeds 1, 2 and 3, at the first read-back of the written bases, and
+passes on the design. The runs were made with ``make run`` on a mutated copy
+of the tree.
+
 A survivor is waived only when eqy proves it equivalent. ``make
 mutant-equiv`` copies ``rtl/`` twice, applies the mutant's row to the second
 copy and runs eqy on the mutated module from its ``.eqy`` file in
