@@ -366,7 +366,7 @@ Coverage results
 
 The figures below come from the coverage run of one ``bash .ci/run`` on
 8 cores, with the link run signals and the registered interrupts in the RTL.
-153 runs passed and one failed (``perf_write_latency_busy`` at seed 4, a
+154 runs passed and one failed (``perf_write_latency_busy`` at seed 4, a
 known issue), whose points are left out of the score.
 
 ============ ================ ======================================
@@ -374,8 +374,8 @@ Measure      Result           Target
 ============ ================ ======================================
 Lines        1,875 of 1,901   at least 90%
              (98.6%)
-Branches     1,716 of 1,757   at least 90%
-             (97.7%)
+Branches     1,724 of 1,757   at least 90%
+             (98.1%)
 Cover points 94 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 
