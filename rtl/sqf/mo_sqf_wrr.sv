@@ -37,8 +37,9 @@ module mo_sqf_wrr
   logic  [  NumQueues-1:0] grant_next;
   logic  [   IdxWidth-1:0] next_idx;
   logic                    grant_ends_q;  // the held grant ends its turn when picked
+  logic  [            7:0] grant_weight;
+  logic  [            7:0] grant_weight_q;  // WEIGHT of the held grant, taken with grant_ends_q
   logic  [  NumQueues-1:0] weight_single;
-  logic  [  NumQueues-1:0] weight_two;
   logic  [  NumQueues-1:0] mask_q;  // queues above the last turn
   logic  [  NumQueues-1:0] mask_above;
   logic  [  NumQueues-1:0] mask_above_q;  // queues above the held grant
@@ -62,7 +63,6 @@ module mo_sqf_wrr
   logic  [            7:0] credit_left;
   logic                    credit_last_q;
   logic                    same_turn;
-  logic  [            7:0] weight_sel;
   qptr_t                   index_sel;
   addr_t                   base_sel;
 
@@ -120,7 +120,6 @@ module mo_sqf_wrr
     for (int unsigned n = 0; n < NumQueues; n++) begin
       request[n] = work0_q[n] && queue_enable_i[n] && !halted_i[n];
       weight_single[n] = (sq_cfg_i[n].weight <= 8'd1);
-      weight_two[n] = (sq_cfg_i[n].weight == 8'd2);
       turn_hit[n] = turn_valid_q && turn_q[n];
       end_if_granted[n] = (turn_hit[n] ? credit_last_q : weight_single[n]) || !work1_q[n];
     end
@@ -205,14 +204,18 @@ module mo_sqf_wrr
   // will be held next cycle, so a pick only enables the mask. The pointer moves
   // past the picked queue when its turn ends, and stays while the queue still has
   // credit, so that the same queue wins again.
+  // WEIGHT can be rewritten in the pick cycle. A new turn therefore takes its
+  // credit from the weight registered with its turn end, not from the live field.
   assign grant_next = grant_valid_q ? grant_q : grant;
 
   always_comb begin
     next_idx = '0;
+    grant_weight = '0;
     for (int unsigned n = 0; n < NumQueues; n++) begin
       if (grant_next[n]) begin
         next_idx = next_idx | IdxWidth'(n);
       end
+      grant_weight = grant_weight | ({8{grant_next[n]}} & sq_cfg_i[n].weight);
     end
     for (int unsigned n = 0; n < NumQueues; n++) begin
       mask_above[n] = (IdxWidth'(n) > next_idx);
@@ -221,11 +224,13 @@ module mo_sqf_wrr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_ends_q <= 1'b0;
-      mask_above_q <= ~NumQueues'(1);
+      grant_ends_q   <= 1'b0;
+      grant_weight_q <= 8'd1;
+      mask_above_q   <= ~NumQueues'(1);
     end else begin
-      grant_ends_q <= (end_if_granted & grant_next) != '0;
-      mask_above_q <= mask_above;
+      grant_ends_q   <= (end_if_granted & grant_next) != '0;
+      grant_weight_q <= grant_weight;
+      mask_above_q   <= mask_above;
     end
   end
 
@@ -239,20 +244,13 @@ module mo_sqf_wrr
 
   // Room and the global enable are common to every queue, so they gate the pick
   // rather than the requests.
-  assign pick_o     = grant_live && enable_i && room_i;
-  assign pick_qid_o = qid_t'(grant_idx);
+  assign pick_o      = grant_live && enable_i && room_i;
+  assign pick_qid_o  = qid_t'(grant_idx);
 
   // TURN AND CREDIT
   // The turn ends on the last credit or when the queue has nothing left after
   // this read. The credit is loaded on every pick, because it is read only while
   // the turn is valid.
-  always_comb begin
-    weight_sel = '0;
-    for (int unsigned n = 0; n < NumQueues; n++) begin
-      weight_sel = weight_sel | ({8{grant_q[n]}} & sq_cfg_i[n].weight);
-    end
-  end
-
   assign credit_left = credit_q - 8'd1;
   assign same_turn   = (turn_hit & grant_q) != '0;
   assign turn_end    = pick_o && grant_ends_q;
@@ -266,8 +264,8 @@ module mo_sqf_wrr
     end else if (pick_o) begin
       turn_valid_q  <= !turn_end;
       turn_q        <= grant_q;
-      credit_q      <= same_turn ? credit_left : weight_sel;
-      credit_last_q <= same_turn ? (credit_q == 8'd3) : ((weight_two & grant_q) != '0);
+      credit_q      <= same_turn ? credit_left : grant_weight_q;
+      credit_last_q <= same_turn ? (credit_q == 8'd3) : (grant_weight_q == 8'd2);
     end
   end
 
@@ -410,6 +408,40 @@ module mo_sqf_wrr
   assert property (turn_valid_q |-> credit_q >= 8'd2);
   credit_last_a :
   assert property (turn_valid_q |-> credit_last_q == (credit_q == 8'd2));
+
+  // Turn length against WEIGHT before and at the first pick
+  logic [NumQueues-1:0][7:0] ref_weight_q;
+  logic [          7:0]      ref_weight_now;
+  logic [          7:0]      ref_weight_before;
+  logic [          8:0]      ref_turn_limit_q;
+  logic [          8:0]      ref_turn_count_q;
+
+  always_comb begin
+    ref_weight_now    = '0;
+    ref_weight_before = '0;
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      if (grant_q[n]) begin
+        ref_weight_now    = sq_cfg_i[n].weight;
+        ref_weight_before = ref_weight_q[n];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned n = 0; n < NumQueues; n++) begin
+      ref_weight_q[n] <= sq_cfg_i[n].weight;
+    end
+    if (pick_o && same_turn) begin
+      ref_turn_count_q <= ref_turn_count_q + 9'd1;
+    end else if (pick_o) begin
+      ref_turn_count_q <= 9'd1;
+      ref_turn_limit_q <= 9'((ref_weight_now > ref_weight_before) ? ref_weight_now
+                                                                   : ref_weight_before);
+    end
+  end
+
+  turn_length_a :
+  assert property (pick_o && same_turn |-> ref_turn_count_q < ref_turn_limit_q);
   work_flags_a :
   assert property ((work1_q & ~work0_q) == '0);
 `endif
