@@ -253,8 +253,11 @@ module mo_regs
   logic         [NumQueues-1:0] cq_head_wr_q;
   logic         [NumQueues-1:0] cq_phase_q;
   qptr_t        [NumQueues-1:0] cq_tail_seen_q;
+  logic         [NumQueues-1:0] cq_phase;
+  logic         [NumQueues-1:0] cq_enable_seen_q;
+  logic         [NumQueues-1:0] cq_enable_late_q;
   logic                         idle_q;
-  tm_slot_req_t                 slot_req_q     [NumTmSlots];
+  tm_slot_req_t                 slot_req_q       [NumTmSlots];
   logic         [NumCauses-1:0] cause_q;
   logic         [NumCauses-1:0] mask_q;
 
@@ -326,7 +329,7 @@ module mo_regs
       sq_view[q].head = sq_head_i[q];
       cq_view[q].cfg = cq_cfg_q[q];
       cq_view[q].head = cq_head_q[q];
-      cq_view[q].phase = cq_phase_q[q];
+      cq_view[q].phase = cq_phase[q];
       cq_view[q].tail = cq_tail_i[q];
     end
   end
@@ -928,18 +931,24 @@ module mo_regs
 
     // The writer keeps the phase with its own tail, and only the tail is wired out.
     // It is rebuilt here from the tail, which moves by one entry at a time and
-    // returns to 0 only on a wrap while the queue is enabled.
+    // returns to 0 on a wrap, or when the writer clears it two cycles after the
+    // enable falls. The phase is formed in the cycle of the tail it belongs to,
+    // because a read that pairs a wrapped tail with the old phase is wrong.
+    assign cq_phase[q] = !cq_enable_late_q[q] ||
+                         (cq_phase_q[q] != ((cq_tail_i[q] != cq_tail_seen_q[q]) &&
+                                            (cq_tail_i[q] == '0)));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        cq_phase_q[q]     <= 1'b1;
-        cq_tail_seen_q[q] <= '0;
+        cq_phase_q[q]       <= 1'b1;
+        cq_tail_seen_q[q]   <= '0;
+        cq_enable_seen_q[q] <= 1'b0;
+        cq_enable_late_q[q] <= 1'b0;
       end else begin
-        cq_tail_seen_q[q] <= cq_tail_i[q];
-        if (!cq_cfg_q[q].enable) begin
-          cq_phase_q[q] <= 1'b1;
-        end else if ((cq_tail_i[q] != cq_tail_seen_q[q]) && (cq_tail_i[q] == '0)) begin
-          cq_phase_q[q] <= !cq_phase_q[q];
-        end
+        cq_phase_q[q]       <= cq_phase[q];
+        cq_tail_seen_q[q]   <= cq_tail_i[q];
+        cq_enable_seen_q[q] <= cq_cfg_q[q].enable;
+        cq_enable_late_q[q] <= cq_enable_seen_q[q];
       end
     end
   end
@@ -1067,6 +1076,8 @@ module mo_regs
     assert property (cq_head_wr_q[q] |-> cq_cfg_q[q].enable);
     sq_tail_idle_a :
     assert property (!sq_cfg_q[q].enable |=> sq_tail_q[q] == '0);
+    cq_tail_cleared_a :
+    assert property (!cq_enable_late_q[q] |-> cq_tail_i[q] == '0);
   end
 `endif
 
