@@ -454,13 +454,16 @@ per-tag register waits on a 256-way select. The compare stage subtracts the
 stamp from the count and from a limit (the count less CMD_TIMEOUT + 1, made a
 cycle ahead), and only the top bits of the two differences are read. The
 limit is summed from the count and from the count plus one side by side, and
-the tick picks one of the two sums. A
-restart while the old stamp is still in the sweeper cancels that read. A
-reallocated tag needs no cancel of its own, because a tag is stopped while it
-is not live, and leaving the allocation out of the cancel keeps the
-allocation inputs off the report. The report sets the expired flag and goes
-to the error log in the same cycle, and 0x44 is recorded on the tag a cycle
-later if the tag has no error yet. A lap takes NumTags cycles, so at the
+the tick picks one of the two sums. Whether CMD_TIMEOUT is 0 is registered
+in the same cycle as the limit, so a write of CMD_TIMEOUT reaches the compare
+one cycle later as a whole. A limit made from 0 passes every stamp older than
+one tick, so a zero check of the new value beside it would expire a young tag
+in the cycle the timeout is raised from 0. A restart while the old stamp is
+still in the sweeper cancels that read. A reallocated tag needs no cancel of
+its own, because a tag is stopped while it is not live, and leaving the
+allocation out of the cancel keeps the allocation inputs off the report. The
+report sets the expired flag and goes to the error log in the same cycle, and
+0x44 is recorded on the tag a cycle later if the tag has no error yet. A lap takes NumTags cycles, so at the
 smallest TICK the sweep and its pipeline add at most three cycles past
 CMD_TIMEOUT + 2 ticks.
 
@@ -566,8 +569,9 @@ directed cases: a Logical Unit Reset over a full table, seven slots joining
 one walk, Abort Task races, a failed abort after a dropped RTT, request
 timeouts with late answers, the full ladder to the fatal state, a failed
 Target Reset that ends the ladder because its tag was answered meanwhile,
-unknown functions and Rejects, and 80 requests on one slot whose sequence
-numbers are checked against the rule across wraps, timeouts and late answers.
+unknown functions and Rejects, CMD_TIMEOUT raised from 0 over a full table of
+young commands, and 80 requests on one slot whose sequence numbers are checked
+against the rule across wraps, timeouts and late answers.
 The top-level task management tests are listed in the test plan.
 
 The DMA busy and grant held inputs reach the retire picker's candidate

@@ -53,24 +53,30 @@ module mo_tm_timer
   // made a cycle ahead from the next value of now_q, which is kept ready in
   // now_plus_q. Both sums are formed from registers and the tick picks one
   // after the adders, so the tick's fan-out stays off the carry chain. A
-  // change of the timeout reaches the limit a cycle late.
+  // change of the timeout reaches the compare a cycle late. The zero check is
+  // registered with the limit, so both come from the same value. A limit made
+  // from 0 passes every stamp older than one tick, and a fresh zero check
+  // beside it would expire such a tag in the cycle the timeout is raised.
   stamp_t now_plus_q;
   stamp_t limit_stay;
   stamp_t limit_step;
   stamp_t limit_q;
+  logic   timeout_on_q;
 
   assign limit_stay = now_q + ~{1'b0, cmd_timeout_i};
   assign limit_step = now_plus_q + ~{1'b0, cmd_timeout_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_plus_q <= 16'd1;
-      limit_q    <= '1;
+      now_plus_q   <= 16'd1;
+      limit_q      <= '1;
+      timeout_on_q <= 1'b0;
     end else begin
       if (tick_q) begin
         now_plus_q <= now_plus_q + 16'd1;
       end
-      limit_q <= tick_q ? limit_step : limit_stay;
+      limit_q      <= tick_q ? limit_step : limit_stay;
+      timeout_on_q <= cmd_timeout_i != '0;
     end
   end
 
@@ -219,7 +225,7 @@ module mo_tm_timer
   // means the same. This leaves one subtract and no magnitude compare here.
   assign elapsed = now_q - read_stamp_q;
   assign past_limit = limit_q - read_stamp_q;
-  assign over = (cmd_timeout_i != '0) && (read_aged_q || !past_limit[15] || elapsed[15]);
+  assign over = timeout_on_q && (read_aged_q || !past_limit[15] || elapsed[15]);
 
   assign expire_o = report;
   assign expire_tag_o = TagWidth'(hit_idx_q);
@@ -244,6 +250,9 @@ module mo_tm_timer
   assert property (read_valid_q && !read_aged_q && $stable(
       cmd_timeout_i
   ) |-> over == (cmd_timeout_i != '0 && elapsed > {1'b0, cmd_timeout_i}));
+  over_past_a :
+  assert property (read_valid_q && !read_aged_q |-> over == ($past(cmd_timeout_i) != '0
+                   && elapsed > {1'b0, $past(cmd_timeout_i)}));
   copies_equal_a :
   assert property (hit_valid_q[NumCopies-1] == hit_valid_q[0]
                    && age_valid_q[NumCopies-1] == age_valid_q[0]);

@@ -916,6 +916,34 @@ module tb_tm;
     expect_retired(60, AnsAborted, 100);
   endtask
 
+  // CMD_TIMEOUT is raised from 0 and dropped again a few times while every tag
+  // holds a command a few ticks old. The sweep compares one live tag in every
+  // cycle, so each raise meets one, and none of them may expire this early.
+  task automatic test_timeout_raised_full();
+    int timeout = 1000;
+    int tick = int'(glb_cfg.tick_cycles);
+    int filled_at;
+    fill_table();
+    filled_at = cycle;
+    wait_cycles(3 * tick);
+    for (int i = 0; i < 6; i++) begin
+      glb_cfg.cmd_timeout = 15'(timeout);
+      wait_cycles($urandom_range(4, 40));
+      glb_cfg.cmd_timeout = '0;
+      wait_cycles($urandom_range(4, 40));
+    end
+    wait_cycles(2 * NumTags);
+    if (cycle - filled_at + 4 * NumTags >= timeout * tick) fail("run too long for the check");
+    foreach (err_q[i]) begin
+      if (err_q[i].code == ErrCmdTimeout)
+        fail($sformatf("tag %0d expired %0d cycles after the table was filled", err_q[i].tag,
+                       err_at[i] - filled_at));
+    end
+    for (int t = 0; t < NumTags; t++) begin
+      if (aborting[t] || answered[t]) fail($sformatf("tag %0d aborted or answered", t));
+    end
+  endtask
+
   // MAIN
   string test_name;
   int seed;
@@ -941,6 +969,7 @@ module tb_tm;
       "tm_unit_drop_after_failed_abort": test_drop_after_failed_abort();
       "tm_unit_abort_answered_in_walk": test_abort_answered_in_walk();
       "tm_unit_timeout_raised": test_timeout_raised();
+      "tm_unit_timeout_raised_full": test_timeout_raised_full();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(20);
