@@ -240,6 +240,18 @@ These tests reach cover points that the tests above leave out.
        before CTRL.ENABLE is set
      - no run of descriptor reads of one SQ longer than its weight while
        another SQ has work, every descriptor read once
+   * - ``sq_weight_rewrite``
+     - 900 TEST UNIT READY commands on an SQ of 1,024 entries and WEIGHT 2
+       and 400 on an SQ of 512 entries and WEIGHT 1, posted before
+       CTRL.ENABLE is set. While both have work, the first SQ's SQ_CTRL is
+       rewritten with WEIGHT 1 and 2 in turn, 0 to 2 idle cycles after each
+       write response. Then five SQs of 200 commands each, whose weights are
+       rewritten at random times with values from 0 to 255
+     - no turn of an SQ longer than the largest WEIGHT that may be in force
+       during it while another SQ has work (a written WEIGHT may be in force
+       from the cycle its write is offered until the next write's response),
+       every descriptor read once, GOOD status in every entry, the last
+       WEIGHT of each SQ read back
    * - ``queue_registers``
      - distinct base, size and control values written to every SQ and CQ,
        sizes and counts past their limits, single-byte and half-word

@@ -4,6 +4,7 @@
       "axi_reads_full": axi_reads_full();
       "queue_depths": queue_depths();
       "sq_weights": sq_weights();
+      "sq_weight_rewrite": sq_weight_rewrite();
       "coalesce_count_255": coalesce_count_255();
       "grant_table_full": grant_table_full();
       "rx_check_errors": rx_check_errors();
@@ -228,6 +229,145 @@
              weights[0], weights[1], weights[2]);
     g_perf_monitor = null;
   endtask
+
+  // WEIGHTS REWRITTEN UNDER TRAFFIC
+  // WEIGHT may be written while a queue is busy, so a turn is held to the
+  // largest weight that may be in force during it. Two SQs come first, with
+  // one weight flipped between 2 and 1, then five SQs with random weights.
+  task sq_weight_rewrite();
+    localparam int unsigned FirstCount = 900;
+    localparam int unsigned SecondCount = 400;
+    localparam int FirstRandom = 2;
+    localparam int LastRandom = 6;
+    localparam int unsigned RandomCount = 200;
+    localparam int RandomCq = 2;
+    tb_perf_monitor monitor;
+    tb_turn_monitor pair;
+    tb_turn_monitor group;
+    tb_cmd cmds[$];
+    int unsigned weight = 1;
+    int unsigned last_weight[MaxQueues];
+    int unsigned largest_written = 0;
+    int unsigned saved_delay = regs.max_delay;
+    int unsigned bad = 0;
+    string first_bad;
+    string runs;
+
+    monitor = watch_ports();
+    monitor.log_axi = 1'b1;
+    regs.max_delay = 0;
+    check_reset_values();
+
+    // Two SQs filled before CTRL.ENABLE
+    host.setup_cq(0, 1024, 1'b0);
+    host.setup_cq(1, 512, 1'b0);
+    host.setup_sq(0, 0, 1024, 2);
+    host.setup_sq(1, 1, 512, 1);
+    pair = new(vif, monitor, host);
+    pair.add_queue(0, 2);
+    pair.add_queue(1, 1);
+    for (int i = 0; i < int'(FirstCount); i++) cmds.push_back(host.test_unit_ready(0, 8'h00, 0));
+    for (int i = 0; i < int'(SecondCount); i++) cmds.push_back(host.test_unit_ready(1, 8'h01, 0));
+    foreach (cmds[i]) host.submit(cmds[i], 1'b0);
+    host.ring(0);
+    host.ring(1);
+    fork
+      pair.watch();
+    join_none
+    host.enable();
+
+    // WEIGHT 1 and 2 in turn while both have work. The CQs are not served
+    // until the writes stop, so no other write takes the register port and
+    // each gap is exactly the one drawn.
+    pair.update();
+    while (pair.has_work(0) && pair.has_work(1)) begin
+      repeat (rng.range(0, 2)) @(negedge vif.clk);
+      pair.rewrite(regs, 0, weight, 1'b1);
+      weight = 3 - weight;
+      pair.update();
+    end
+    host.start_service();
+    finish(200000);
+    pair.stop();
+    tb_log::check(pair.fetched[0] == FirstCount && pair.fetched[1] == SecondCount,
+                  $sformatf("sq_weight_rewrite: %0d and %0d descriptor reads seen on SQ 0 and 1, expected %0d and %0d",
+                            pair.fetched[0], pair.fetched[1], FirstCount, SecondCount));
+    tb_log::check(pair.checked > 0 && pair.rewrites > 0,
+                  $sformatf("sq_weight_rewrite: %0d reads checked and %0d rewrites on two SQs", pair.checked, pair.rewrites));
+
+    // Five SQs of random weights, filled with the engine disabled
+    regs.write(RegCtrl, 32'h0);
+    host.setup_cq(RandomCq, 2048, 1'b0);
+    group = new(vif, monitor, host);
+    for (int q = FirstRandom; q <= LastRandom; q++) begin
+      last_weight[q] = random_weight();
+      if (last_weight[q] > largest_written) largest_written = last_weight[q];
+      host.setup_sq(q, RandomCq, 512, last_weight[q]);
+      group.add_queue(q, last_weight[q]);
+    end
+    for (int q = FirstRandom; q <= LastRandom; q++)
+      for (int i = 0; i < int'(RandomCount); i++) begin
+        tb_cmd cmd = host.test_unit_ready(q, 8'(q), 0);
+        cmds.push_back(cmd);
+        host.submit(cmd, 1'b0);
+      end
+    for (int q = FirstRandom; q <= LastRandom; q++) host.ring(q);
+    fork
+      group.watch();
+      host.serve(RandomCq);
+    join_none
+    // Short memory reads keep the fetcher quick, so more turns pass in a
+    // short run.
+    g_cfg.read_latency = 40;
+    host.enable();
+
+    // Writes at random times, half of them 0 to 2 cycles after the last
+    group.update();
+    while (group.busy_queues() >= 2) begin
+      int q = rng.range(FirstRandom, LastRandom);
+      repeat (rng.chance(50) ? rng.range(0, 2) : rng.range(3, 40)) @(negedge vif.clk);
+      last_weight[q] = random_weight();
+      if (last_weight[q] > largest_written) largest_written = last_weight[q];
+      group.rewrite(regs, q, last_weight[q], 1'b1);
+      group.update();
+    end
+    finish(200000);
+    group.stop();
+    g_cfg.read_latency = 150;
+    for (int q = FirstRandom; q <= LastRandom; q++) begin
+      tb_log::check(group.fetched[q] == RandomCount, $sformatf("sq_weight_rewrite: SQ %0d: %0d descriptor reads seen, expected %0d",
+                                                               q, group.fetched[q], RandomCount));
+      regs.expect_read(tb_host::sq_reg(q, QCtrl), {8'd0, 8'(tb_turn_monitor::stored(last_weight[q])), 3'd0, 5'(RandomCq), 8'd1},
+                       32'h00FF_1F01, $sformatf("SQ%0d_CTRL", q));
+    end
+    tb_log::check(group.checked > 0 && group.rewrites > 0,
+                  $sformatf("sq_weight_rewrite: %0d reads checked and %0d rewrites on five SQs", group.checked, group.rewrites));
+
+    // Good status on every command
+    foreach (cmds[i])
+      if (!cmds[i].completed || cmds[i].answer == null || cmds[i].answer.status() != ScsiGood) begin
+        if (bad == 0) first_bad = cmds[i].describe();
+        bad++;
+      end
+    tb_log::check(bad == 0, $sformatf("sq_weight_rewrite: %0d commands not completed with GOOD status, first %s", bad, first_bad));
+
+    runs = $sformatf("%0d", group.longest[FirstRandom]);
+    for (int q = FirstRandom + 1; q <= LastRandom; q++) runs = $sformatf("%s,%0d", runs, group.longest[q]);
+    $display("measure sq_weight_rewrite longest_runs=%0d,%0d random_longest_runs=%s (SQ 0 rewritten %0d times between weights 2 and 1, SQ 1 of weight 1, then %0d rewrites of five SQs up to weight %0d)",
+             pair.longest[0], pair.longest[1], runs, pair.rewrites, group.rewrites, largest_written);
+    regs.max_delay = saved_delay;
+    g_perf_monitor = null;
+  endtask
+
+  // Mostly small weights, so that turns pass often
+  function int unsigned random_weight();
+    int unsigned pick = rng.range(0, 99);
+    if (pick < 5) return 0;
+    if (pick < 50) return rng.range(1, 4);
+    if (pick < 80) return rng.range(5, 16);
+    if (pick < 95) return rng.range(17, 64);
+    return rng.range(65, 255);
+  endfunction
 
   // COALESCING COUNT OF 255
   task coalesce_count_255();

@@ -80,6 +80,7 @@ package tb_top_pkg;
   typedef class tb_mem;
   typedef class tb_device;
   typedef class tb_perf_monitor;
+  typedef class tb_turn_monitor;
   typedef class tb_link_run;
 
   // Shared with the bus and link models
@@ -111,6 +112,7 @@ package tb_top_pkg;
   `include "tb_tests.svh"
   `include "tb_tm_tests.svh"
   `include "tb_perf_monitor.svh"
+  `include "tb_turn_monitor.svh"
   `include "tb_perf.svh"
 
 endpackage
