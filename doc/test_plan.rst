@@ -621,6 +621,12 @@ the doorbell write to the first beat of the request on the transmit stream.
        7 minutes on a loaded machine
      - escalation request within 2 ticks, 8 cycles and the walk bound of the
        write
+   * - ``tm_timeout_raised_young``
+     - 256 live commands a few ticks old while CMD_TIMEOUT goes from 0 to
+       1,000 ticks and back six times, 4 to 40 idle cycles after each write
+     - nothing expires: no 0x44 logged, INT_CAUSE.ERROR clear, no request
+       from slot 7, then every command completes with the device's status
+       and error 0
    * - ``tm_lu_reset_write_stream``
      - Logical Unit Reset of LUN 0 while LUN 0 and LUN 1 writes stream 64 KiB
        Data Out segments

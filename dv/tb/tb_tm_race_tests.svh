@@ -147,6 +147,68 @@
     finish_tm();
   endtask
 
+  // TIMEOUT RAISED FROM 0 OVER YOUNG COMMANDS
+  // Every tag is live and a few ticks old when CMD_TIMEOUT goes from 0 to
+  // 1,000 ticks and back, six times. With 256 live tags each raise meets a
+  // tag in the timer's sweep, and none of them is anywhere near old enough
+  // to expire. The CQs are served only after the checks, so that an
+  // escalation entry cannot end the run before them.
+  task tm_timeout_raised_young();
+    localparam int unsigned Tick = 256;
+    localparam int unsigned Timeout = 1000;
+    localparam int unsigned Queues = 4;
+    localparam int unsigned PerQueue = 64;
+    bit [31:0] count;
+    bit [31:0] cause;
+    bit [31:0] log_entry;
+    realtime sent;
+
+    check_reset_values();
+    set_limits(256, 8192, 4);
+    for (int q = 0; q < int'(Queues); q++) host.setup_cq(q, 128, 1'b0);
+    for (int q = 0; q < int'(Queues); q++) host.setup_sq(q, q, 128);
+    host.set_tm_cq(0);
+    set_timers(Tick, 0, 1024);
+    device.silent = 1'b1;
+    host.enable();
+    for (int q = 0; q < int'(Queues); q++)
+      for (int i = 0; i < int'(PerQueue); i++) host.submit(host.test_unit_ready(q, 8'(i % 4), 32), i == int'(PerQueue) - 1);
+    while (device.commands_seen < Queues * PerQueue) @(negedge vif.clk);
+    sent = $realtime;
+    tb_log::check(device.live.num() == Queues * PerQueue, $sformatf("%0d tags live at the device, expected %0d", device.live.num(),
+                                                                    Queues * PerQueue));
+    repeat (3 * Tick) @(negedge vif.clk);
+
+    repeat (6) begin
+      regs.write(RegCmdTimeout, Timeout);
+      repeat (rng.range(4, 40)) @(negedge vif.clk);
+      regs.write(RegCmdTimeout, 0);
+      repeat (rng.range(4, 40)) @(negedge vif.clk);
+    end
+    repeat (600) @(negedge vif.clk);
+
+    // At most about ten ticks old, so nothing may have expired.
+    tb_log::info($sformatf("tm_timeout_raised_young: raises done %0d cycles after the last Command", cycles_between(sent, $realtime)));
+    regs.read(RegErrCount, count);
+    regs.read(RegIntCause, cause);
+    regs.read(RegErrLog, log_entry);
+    tb_log::check(count == 0 && !log_entry[31],
+                  $sformatf("ERR_COUNT reads %0d and ERR_LOG 0x%08x after CMD_TIMEOUT went from 0 to %0d and back over commands now %0d ticks old",
+                            count, log_entry, Timeout, cycles_between(sent, $realtime) / Tick + 1));
+    tb_log::check(!cause[0], $sformatf("INT_CAUSE reads 0x%08x after CMD_TIMEOUT was raised over young commands", cause));
+    tb_log::check(device.tm_count(EscalationSlot) == 0,
+                  $sformatf("slot 7 sent %0d requests after CMD_TIMEOUT was raised over young commands, first for tag %0d",
+                            device.tm_count(EscalationSlot),
+                            device.tm_count(EscalationSlot) > 0 ? int'(nth_request(EscalationSlot, 0).target_tag) : -1));
+    tb_log::check(host.waiting(0) == 0 && host.waiting(1) == 0 && host.waiting(2) == 0 && host.waiting(3) == 0,
+                  $sformatf("%0d entries written before the device answered", host.waiting(0) + host.waiting(1) + host.waiting(2) +
+                                                                              host.waiting(3)));
+
+    host.start_service();
+    device.silent = 1'b0;
+    finish_tm();
+  endtask
+
   // LOGICAL UNIT RESET WHILE ANOTHER LUN STREAMS DATA OUT
   // With DOUT_SEG at 64 KiB a Data Out packet takes 8,196 beats, so the
   // request waits for the end of the packet on the link.

@@ -61,6 +61,7 @@ class tb_tm_tests extends tb_tests;
       "tm_random": tm_random();
       "tm_abort_races_held_response": tm_abort_races_held_response();
       "tm_timeout_raised": tm_timeout_raised();
+      "tm_timeout_raised_young": tm_timeout_raised_young();
       "tm_lu_reset_write_stream": tm_lu_reset_write_stream();
       "query_write_cases": query_write_cases();
       "query_write_abort": query_write_abort();
