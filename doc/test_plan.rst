@@ -250,6 +250,22 @@ These tests reach cover points that the tests above leave out.
        and CQ number held while a queue is enabled, doorbells ignored and
        pointers at reset while it is disabled, unmapped addresses reading 0,
        a different head or tail for each queue after the commands
+   * - ``live_field_rewrite``
+     - commands on four SQs and held commands on a fifth while bursts of
+       writes alternate small and large values of CQ_CTRL COUNT, TIMER and
+       IRQ_ENABLE of two busy CQs, DOUT_SEG, GRANT_LIMIT, TAG_LIMIT, TICK,
+       CMD_TIMEOUT (0 among the small values), TM_TIMEOUT and INT_MASK, 0
+       to 3 idle cycles after each response. A value counts as in force
+       from its write's acceptance until the response of the next write
+       plus 8 cycles
+     - each interrupt sample raised only if some COUNT or TIMER in force
+       allows it and raised wherever every one requires it, the cause
+       interrupt of TM_CQ following INT_MASK, each Data Out segment the
+       length of some DOUT_SEG in force since its RTT, no RTT refused below
+       the smaller GRANT_LIMIT, TAG_LIMIT unchanged and never exceeded, each
+       held command expiring and each Query Task timing out inside the
+       window of the smallest and largest values in force, no other command
+       expiring, every entry and the error log
    * - ``coalesce_count_255``
      - 255 entries for a CQ with COUNT 255 and no timer
      - interrupt low with 254 entries, high after the 255th, low after the

@@ -28,6 +28,7 @@ class tb_dev_task;
   int unsigned received;                     // Data Out bytes received
   int unsigned lost;                         // of those, bytes of Data Out cut by a link reset
   int unsigned grant_end[$];                 // open grants, oldest first
+  longint unsigned grant_made[int unsigned]; // cycle each RTT was made, by its grant end
   int unsigned grant_index;
   tb_upiu answer;
   bit answer_queued;

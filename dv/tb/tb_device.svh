@@ -7,6 +7,10 @@ class tb_device;
   int unsigned grant_sizes[$];
   int unsigned dout_segment = 8192;          // engine's effective DOUT_SEG
   int unsigned grant_limit = 4;              // engine's effective GRANT_LIMIT
+  int unsigned segment_value[$];             // DOUT_SEG rewritten under traffic, each value
+  longint unsigned segment_from[$];          // and the cycles its write was accepted
+  longint unsigned segment_done[$];          // and answered
+  int unsigned segment_checks;
   int unsigned tag_limit = 256;              // engine's effective TAG_LIMIT
   int unsigned first_delay_min = 20;
   int unsigned first_delay_max = 200;
@@ -603,8 +607,13 @@ class tb_device;
                               upiu.tag(), offset, length, task_state.grant_end[0]));
       return;
     end
-    tb_log::check(length == expected_length, $sformatf("device: Data Out tag %0d offset %0d is %0d bytes, expected %0d (segment %0d)",
-                                                       upiu.tag(), offset, length, expected_length, dout_segment));
+    if (segment_value.size() > 0)
+      tb_log::check(segment_fits(task_state, length, grant_left),
+                    $sformatf("device: Data Out tag %0d offset %0d is %0d bytes with %0d left in the grant, which no DOUT_SEG since the RTT gives (%s)",
+                              upiu.tag(), offset, length, grant_left, segments_since(task_state)));
+    else
+      tb_log::check(length == expected_length, $sformatf("device: Data Out tag %0d offset %0d is %0d bytes, expected %0d (segment %0d)",
+                                                         upiu.tag(), offset, length, expected_length, dout_segment));
 
     base = longint'(cmd.lba()) * longint'(block_bytes);
     if (cmd.lenient_data) cmd.data_out_log.push_back(upiu);
@@ -621,6 +630,37 @@ class tb_device;
     task_state.received += length;
     cmd.data_out_bytes = task_state.received - task_state.lost;
     if (task_state.received == task_state.grant_end[0]) void'(task_state.grant_end.pop_front());
+  endfunction
+
+  // SEGMENTS UNDER DOUT_SEG REWRITES
+  // A segment may follow any value in force from a few cycles before its
+  // grant's RTT was made, because the write reaches the engine a little
+  // after its response and the RTT a little after it was made.
+  local function longint unsigned grant_start(tb_dev_task task_state);
+    longint unsigned made;
+    if (task_state.grant_end.size() == 0 || !task_state.grant_made.exists(task_state.grant_end[0])) return 0;
+    made = task_state.grant_made[task_state.grant_end[0]];
+    return made > 8 ? made - 8 : 0;
+  endfunction
+
+  local function bit segment_fits(tb_dev_task task_state, int unsigned length, int unsigned grant_left);
+    longint unsigned start = grant_start(task_state);
+    segment_checks++;
+    for (int i = segment_value.size() - 1; i >= 0; i--) begin
+      if ((grant_left < segment_value[i] ? grant_left : segment_value[i]) == length) return 1'b1;
+      if (segment_done[i] < start) break;
+    end
+    return 1'b0;
+  endfunction
+
+  local function string segments_since(tb_dev_task task_state);
+    longint unsigned start = grant_start(task_state);
+    string text = "";
+    for (int i = segment_value.size() - 1; i >= 0; i--) begin
+      text = {$sformatf("%0d from cycle %0d", segment_value[i], segment_from[i]), text == "" ? "" : ", ", text};
+      if (segment_done[i] < start) break;
+    end
+    return $sformatf("RTT made at cycle %0d, values %s", start + 8, text);
   endfunction
 
   // LINK RESETS
@@ -713,6 +753,7 @@ class tb_device;
     upiu.set_word3(length);
     task_state.granted += length;
     task_state.grant_end.push_back(task_state.granted);
+    task_state.grant_made[task_state.granted] = now;
     rtt_packets++;
     count_grants(task_state);
     return upiu;
