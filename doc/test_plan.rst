@@ -270,6 +270,12 @@ These tests reach cover points that the tests above leave out.
      - 255 entries for a CQ with COUNT 255 and no timer
      - interrupt low with 254 entries, high after the 255th, low after the
        head doorbell
+   * - ``cq_tail_read_wrap``
+     - a CQ of three entries that wraps every few entries, its CQ_TAIL read
+       back to back over 1,500 commands
+     - each read gives the tail and phase of a count of entries acknowledged
+       around it, so tail 0 never comes with the phase of the pass just
+       ended
    * - ``grant_table_full``
      - a 64 KiB grant while the link takes no beat for 3,000 cycles, then
        sixteen 4 KiB writes granted in 1 KiB RTTs while every AXI read takes

@@ -784,4 +784,69 @@
     finish(20000);
   endtask
 
+  // CQ_TAIL READ AT A WRAP
+  // A CQ of three entries wraps every few entries while CQ_TAIL is read back
+  // to back. Each read returns the tail and phase of some count of entries
+  // acknowledged around the read. Entries are counted when the memory model
+  // takes them, a cycle before the engine sees their response, and the
+  // register may follow the acknowledgements a few cycles late, so the count
+  // Lag cycles before a read starts is taken as the lowest it can hold.
+  task cq_tail_read_wrap();
+    localparam int unsigned Size = 3;
+    localparam int unsigned Lag = 6;
+    localparam int unsigned Commands = 1500;
+    int unsigned written[$];                 // entries taken by memory, per cycle
+    int unsigned count = 0;
+    int unsigned index = 0;
+    bit phase = 1'b1;
+    int unsigned reads = 0;
+    int unsigned zero_reads = 0;
+    bit posting = 1'b1;
+
+    check_reset_values();
+    host.setup_cq(0, Size, 1'b0);
+    host.setup_sq(0, 0, 64);
+    host.enable();
+    host.poll_max = 2;
+    device.first_delay_min = 0;
+    device.first_delay_max = 2;
+    host.start_service();
+    fork
+      begin
+        for (int i = 0; i < int'(Commands); i++) host.submit(host.test_unit_ready(0, 8'h00, 0), i % 4 == 3 || i == int'(Commands) - 1);
+        host.wait_idle(400000);
+        posting = 1'b0;
+      end
+      while (posting) begin
+        @(negedge vif.clk);
+        while ((g_mem.read8(host.cq_base[0] + 64'(index) * 64'(CplBytes) + 64'd3) & 8'h01) == 8'(phase)) begin
+          count++;
+          index = (index + 1) % Size;
+          if (index == 0) phase = !phase;
+        end
+        written.push_back(count);
+      end
+    join_none
+
+    while (written.size() <= Lag) @(negedge vif.clk);
+    while (posting) begin
+      int unsigned low = written[written.size() - 1 - Lag];
+      int unsigned high;
+      bit [31:0] value;
+      bit found = 1'b0;
+      regs.read(tb_host::cq_reg(0, QPointer), value, 1'b1);
+      high = count;
+      for (int unsigned n = low; n <= high; n++)
+        if (value[11:0] == 12'(n % Size) && value[16] == !1'((n / Size) % 2)) found = 1'b1;
+      reads++;
+      if (value[11:0] == 12'd0) zero_reads++;
+      tb_log::check(found, $sformatf("CQ_TAIL read %0d returned 0x%08x while %0d to %0d entries of a %0d-entry CQ were acknowledged (tail %0d phase %0d to tail %0d phase %0d)",
+                                     reads, value, low, high, Size, low % Size, !((low / Size) % 2), high % Size,
+                                     !((high / Size) % 2)));
+    end
+    tb_log::info($sformatf("cq_tail_read_wrap: %0d reads, %0d of them at tail 0, %0d entries", reads, zero_reads, count));
+    tb_log::check(reads > 2000 && count / Size > 400, $sformatf("only %0d reads over %0d wraps", reads, count / Size));
+    finish(100000);
+  endtask
+
   `include "tb_path_tests.svh"

@@ -49,6 +49,7 @@ class tb_tests;
       "malformed_packets": malformed_packets();
       "late_traffic": late_traffic();
       "interrupts": interrupts();
+      "cq_tail_read_wrap": cq_tail_read_wrap();
       default: begin
         bit found;
         run_path(name, found);
