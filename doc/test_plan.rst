@@ -276,6 +276,12 @@ These tests reach cover points that the tests above leave out.
      - each read gives the tail and phase of a count of entries acknowledged
        around it, so tail 0 never comes with the phase of the pass just
        ended
+   * - ``cq_reenable_stale_write``
+     - CQ 0 disabled and enabled twice between the AW and the response of
+       an entry write, once with an OKAY and once with an SLVERR response
+     - CQ_TAIL at tail 0 phase 1 and no interrupt with COUNT 1 after the
+       response, 0x23 logged for the error, the next entry written at slot
+       0 of the new enable
    * - ``grant_table_full``
      - a 64 KiB grant while the link takes no beat for 3,000 cycles, then
        sixteen 4 KiB writes granted in 1 KiB RTTs while every AXI read takes

@@ -849,4 +849,68 @@
     finish(100000);
   endtask
 
+  // ENTRY WRITE FROM BEFORE TWO DISABLES
+  // The entry write of a command is issued to CQ 0, and the CQ is disabled
+  // and enabled twice before its response. It must not move the tail, count
+  // for COUNT 1 or, when it fails, stop the CQ in its new enable. The second
+  // round gives that write an error response.
+  task cq_reenable_stale_write();
+    tb_perf_monitor monitor = watch_ports();
+    localparam int unsigned Size = 16;
+
+    check_reset_values();
+    host.setup_cq(0, Size, 1'b1, 1, 0);
+    host.setup_sq(0, 0, 64);
+    host.enable();
+    device.first_delay_min = 0;
+    device.first_delay_max = 2;
+
+    for (int round = 0; round < 2; round++) begin
+      tb_cmd stale = host.test_unit_ready(0, 8'h00, 0);
+      tb_cmd next = host.test_unit_ready(0, 8'h01, 0);
+      longint unsigned slot = host.cq_base[0] + 64'(host.cq_head[0]) * 64'(CplBytes);
+      bit raised = 1'b0;
+
+      monitor.watch_low = host.cq_base[0];
+      monitor.watch_high = host.cq_base[0] + 64'(Size) * 64'(CplBytes);
+      monitor.watch_aw_cycle = 0;
+      if (round == 1) g_cfg.add_error(slot, CplBytes, 2'b10, 1'b0, 1'b1);
+      host.submit(stale);
+      while (monitor.watch_aw_cycle == 0) @(negedge vif.clk);
+      repeat (2) begin
+        regs.write(tb_host::cq_reg(0, QCtrl), 32'h0000_0102);
+        regs.write(tb_host::cq_reg(0, QCtrl), 32'h0000_0103);
+      end
+      for (int i = 0; i < int'(g_cfg.write_latency) + 50; i++) begin
+        @(negedge vif.clk);
+        if (vif.irq[0] === 1'b1) raised = 1'b1;
+      end
+      regs.expect_read(tb_host::cq_reg(0, QPointer), 32'h0001_0000, 32'h0001_0FFF,
+                       $sformatf("CQ0_TAIL in round %0d after an entry write issued two enables earlier", round));
+      tb_log::check(!raised, $sformatf("interrupt of CQ 0 rose with COUNT 1 and no entry written since it was enabled (round %0d)", round));
+
+      // The write from the old enable still lands in the old slot, or is
+      // lost and logged, and the new enable starts empty.
+      if (round == 0) begin
+        void'(host.consume(0));
+      end else begin
+        expect_log(8'h23, -1, 1, 3, "an entry write error two enables back");
+        model.live.delete(int'(stale.desc.command_id));
+        g_mem.revoke(stale.serial);
+        host.submitted--;
+        g_cfg.error_ranges.delete();
+      end
+      for (int i = 0; i < int'(Size * CplBytes); i++) g_mem.write8(host.cq_base[0] + 64'(i), 8'h00);
+      host.cq_head[0] = 0;
+      host.cq_phase[0] = 1'b1;
+
+      host.submit(next);
+      wait_entries(0, 1, 20000);
+      take_entries(0);
+      tb_log::check(next.completed, $sformatf("%s did not complete into slot 0 of the new enable (round %0d)", next.describe(), round));
+    end
+    g_perf_monitor = null;
+    finish(20000);
+  endtask
+
   `include "tb_path_tests.svh"

@@ -50,6 +50,7 @@ class tb_tests;
       "late_traffic": late_traffic();
       "interrupts": interrupts();
       "cq_tail_read_wrap": cq_tail_read_wrap();
+      "cq_reenable_stale_write": cq_reenable_stale_write();
       default: begin
         bit found;
         run_path(name, found);
