@@ -262,10 +262,38 @@ These tests reach cover points that the tests above leave out.
        and CQ number held while a queue is enabled, doorbells ignored and
        pointers at reset while it is disabled, unmapped addresses reading 0,
        a different head or tail for each queue after the commands
+   * - ``live_field_rewrite``
+     - commands on four SQs and held commands on a fifth while bursts of
+       writes alternate small and large values of CQ_CTRL COUNT, TIMER and
+       IRQ_ENABLE of two busy CQs, DOUT_SEG, GRANT_LIMIT, TAG_LIMIT, TICK,
+       CMD_TIMEOUT (0 among the small values), TM_TIMEOUT and INT_MASK, 0
+       to 3 idle cycles after each response. A value counts as in force
+       from its write's acceptance until the response of the next write
+       plus 8 cycles
+     - each interrupt sample raised only if some COUNT or TIMER in force
+       allows it and raised wherever every one requires it, the cause
+       interrupt of TM_CQ following INT_MASK, each Data Out segment the
+       length of some DOUT_SEG in force since its RTT, no RTT refused below
+       the smaller GRANT_LIMIT, TAG_LIMIT unchanged and never exceeded, each
+       held command expiring and each Query Task timing out inside the
+       window of the smallest and largest values in force, no other command
+       expiring, every entry and the error log
    * - ``coalesce_count_255``
      - 255 entries for a CQ with COUNT 255 and no timer
      - interrupt low with 254 entries, high after the 255th, low after the
        head doorbell
+   * - ``cq_tail_read_wrap``
+     - a CQ of three entries that wraps every few entries, its CQ_TAIL read
+       back to back over 1,500 commands
+     - each read gives the tail and phase of a count of entries acknowledged
+       around it, so tail 0 never comes with the phase of the pass just
+       ended
+   * - ``cq_reenable_stale_write``
+     - CQ 0 disabled and enabled twice between the AW and the response of
+       an entry write, once with an OKAY and once with an SLVERR response
+     - CQ_TAIL at tail 0 phase 1 and no interrupt with COUNT 1 after the
+       response, 0x23 logged for the error, the next entry written at slot
+       0 of the new enable
    * - ``grant_table_full``
      - a 64 KiB grant while the link takes no beat for 3,000 cycles, then
        sixteen 4 KiB writes granted in 1 KiB RTTs while every AXI read takes
@@ -633,6 +661,12 @@ the doorbell write to the first beat of the request on the transmit stream.
        7 minutes on a loaded machine
      - escalation request within 2 ticks, 8 cycles and the walk bound of the
        write
+   * - ``tm_timeout_raised_young``
+     - 256 live commands a few ticks old while CMD_TIMEOUT goes from 0 to
+       1,000 ticks and back six times, 4 to 40 idle cycles after each write
+     - nothing expires: no 0x44 logged, INT_CAUSE.ERROR clear, no request
+       from slot 7, then every command completes with the device's status
+       and error 0
    * - ``tm_lu_reset_write_stream``
      - Logical Unit Reset of LUN 0 while LUN 0 and LUN 1 writes stream 64 KiB
        Data Out segments
