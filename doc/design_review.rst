@@ -9,8 +9,9 @@ and the test, proof or run that covers it. The tests are described in
 ``doc/test_plan.rst``.
 
 Every test named in the tables passed in one run in the simulator on the
-current RTL, with the seeds of its test list, and every proof named passed in
-one ``make formal`` run. The figures in parentheses come from that run. The
+current RTL, with the seeds of its test list, except ``cq_reenable_stale_write``
+(W-4), which fails as a known issue. Every proof named passed in one
+``make formal`` run. The figures in parentheses come from that run. The
 message model rules are checked by ``make model``, whose eleven runs (five
 of the engine, six of the link) passed on the current RTL.
 
@@ -472,6 +473,84 @@ each fix was checked by the test that found it.
        before they have an ID, so a run of answers no longer holds the
        parser.
      - ``perf_write_latency_busy`` seeds 1 to 6, both memory orders
+
+Register fields rewritten in use
+--------------------------------
+
+A WEIGHT write that landed in the cycle a queue's turn started gave the turn
+257 descriptors (W-1). Its cause was a value worked out a cycle ahead of a
+decision from a register field and combined at the decision with a fresh
+sample of the same field. We read every unit of the engine and of the link
+block for the same pattern, and a random test rewrote every field that
+software may change under traffic. The rows below are what was found. W-4 to
+W-6 have other causes and are left open (README known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 10 28 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W-1
+     - A write that takes a busy queue's WEIGHT from 2 to 1 in the cycle the
+       fetcher picks the queue for a new turn. The turn end was registered
+       from the old weight and the credit loaded from the new one, so the
+       credit wrapped and the turn ran 257 descriptors while another queue
+       had work.
+     - serious
+     - The weight of the next grant is registered with its turn end, and a
+       new turn loads its credit and last-credit flag from that copy.
+     - ``sq_weight_rewrite`` (failed before the fix); ``turn_length_a`` in
+       ``mo_sqf_wrr``
+   * - W-2
+     - CMD_TIMEOUT raised from 0. The command timer's limit is registered a
+       cycle ahead from the old value 0 while its zero check read the new
+       value, so the tag in the compare stage in that cycle expired at
+       once, was logged with 0x44 and escalated.
+     - serious
+     - The zero check is registered in the same cycle as the limit.
+     - ``tm_timeout_raised_young``, ``live_field_rewrite`` and the recovery
+       unit test ``tm_unit_timeout_raised_full`` (all failed before the
+       fix); ``over_past_a`` in ``mo_tm_timer``
+   * - W-3
+     - A CQ_TAIL read in the first cycle after the tail wrapped to 0 returned
+       the phase of the pass that had just ended, because the register block
+       flipped the phase a cycle after it saw the wrap.
+     - moderate
+     - The phase is formed in the cycle of the tail it belongs to, and
+       forced to 1 while the completion writer's tail is cleared.
+     - ``cq_tail_read_wrap`` (failed before the fix); ``cq_tail_cleared_a``
+       in ``mo_regs``
+   * - W-4
+     - Found by reading, then shown at the ports. The epoch of a CQ is one
+       bit, so after two disables within one entry write's latency, the
+       write from before the first disable is taken as one of the current
+       enable. It moves CQ_TAIL, counts for COUNT, and with an error
+       response stops the CQ.
+     - moderate
+     - Open.
+     - ``cq_reenable_stale_write`` (fails, in ``dv/tests/known_issues``)
+   * - W-5
+     - Found by reading, not run. A Query write whose data read fails
+       before it is sent is answered locally from an answered flag one
+       cycle old. A device answer for that tag in the same few cycles also
+       reaches the completion writer, which writes its record for both, so
+       the later answer decides the entry. Only a device that answers a
+       request it never received can cause it.
+     - minor
+     - Open.
+     - none
+   * - W-6
+     - Found by reading, not run. The device lost event answers the tags
+       and logs 0x43 while CTRL.ENABLE is 0, but STATUS.FATAL and
+       INT_CAUSE.FATAL are not set then, because the fatal flag is held
+       clear while the engine is disabled.
+     - minor
+     - Open. The specification does not say which is meant.
+     - none
 
 Link-layer engine
 -----------------

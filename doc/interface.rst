@@ -683,7 +683,9 @@ A queue has work when it is enabled, CTRL.ENABLE is set, it is not halted and
 its tail differs from the engine's fetch position. A tail equal to the head
 means an empty queue, so an SQ holds at most its size minus one descriptors. The fetcher serves such
 queues by weighted round robin: a queue sends up to WEIGHT descriptors in its
-turn, then the turn passes on. Up to 8 descriptors are prefetched, and one
+turn, then the turn passes on. WEIGHT may be rewritten while the queue is
+busy. A turn keeps the WEIGHT it started with, so a turn that starts as the
+write lands follows either the old or the new value. Up to 8 descriptors are prefetched, and one
 more waits at the allocator, so up to 9 are read ahead of their tags. Each is
 read as one 64-byte burst. A doorbell written while the queue is being fetched is
 never lost, and the fetcher sees the new tail within a few cycles.
