@@ -504,7 +504,7 @@ wrapper ``dv/gate/mo_ufshc.sv`` takes the engine's name, parameters and ports,
 so the testbench is built unchanged. Every flip-flop and every macro word
 starts unknown. The wrapper checks that every control output is known on every
 cycle after reset: the valids, readies and last bits of the AXI4, AXI4-Lite and
-link ports, and the interrupts (46 bits in all). It also fails the run if none
+link ports, the interrupts and the link run output (47 bits in all). It also fails the run if none
 of them was unknown before the first reset, so a netlist that does not start
 from X cannot pass. The testbench's own check that no port offers a transfer in
 reset runs as well.
@@ -518,6 +518,7 @@ Later RTL, W last bit reset ``tur``      840    36       passed
 Later RTL, W last bit reset ``read_96k`` 13,242 210      passed
 Release 1.0 RTL             ``tur``      840    24       passed
 Release 1.1 RTL             ``tur``      845    18       passed
+Current RTL                 ``tur``      845    3        passed
 =========================== ============ ====== ======== ===========================
 
 On the first netlist ``axi_req_o.w.last`` was unknown from reset until the
@@ -525,9 +526,10 @@ first W beat (343 of 830 cycles after reset in ``tur``), because the DMA's two W
 output slots had no reset. Every other control output was known. The last two
 rows are a netlist of later RTL in which the slots keep ``last`` in reset
 flip-flops, and both tests pass there with no unknown control output.
-The last two rows are the netlists of the two releases' ``make synth`` runs.
-In each, all 46 control outputs were unknown before the first reset and known
-on every cycle after it (830 and 835 cycles).
+The last three rows are the netlists of the two releases' ``make synth`` runs
+and of the current RTL's. In each, every control output (46 in the releases,
+47 now) was unknown before the first reset and known on every cycle after it
+(830, 835 and 835 cycles).
 
 Layout by unit
 ~~~~~~~~~~~~~~
@@ -570,9 +572,10 @@ Settings in ``syn/config.mk`` for the unit layouts:
   ``syn/corner_slack.tcl`` writes the setup and hold slack of each corner after
   the final report. It changes nothing in the layout.
 
-The table is the output of ``make pnr-table`` after one ``make pnr-unit`` run
-of every unit on the release 1.1 RTL, nine runs side by side with 1 or 2
-threads each on the 8-core machine, so the layout times are long. Slacks are
+The table is the output of ``make pnr-table`` after the latest
+``make pnr-unit`` run of each unit, and no unit's RTL has changed since its
+run. ``mo_regs``, ``mo_sqf`` and ``mo_tm`` were laid out last, side by side
+with 2 or 3 threads each on the 8-core machine. Slacks are
 in picoseconds. Cells are those of the unit's synthesis, and placed cells
 count every standard cell of the final layout, taps, tie cells and buffers
 included, and fillers left out.
@@ -580,22 +583,23 @@ included, and fillers left out.
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
 Unit        Cells   Placed  Macros Setup WC Setup BC Hold WC Hold BC DRC Antenna Unrouted Routed netlist Layout (s) Result
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
-``mo_regs`` 37,446  55,002  0      457.9    540.4    43.8    13.6    0   0       0        equivalent     1,183      pass
-``mo_cpl``  35,220  49,761  4      371.4    496.2    39.8    8.5     0   0       0        equivalent     1,016      pass
-``mo_sqf``  26,715  34,328  0      566.0    876.9    36.2    18.4    0   0       0        equivalent     476        pass
-``mo_tag``  10,365  14,541  3      497.7    563.1    34.8    19.9    0   0       0        equivalent     201        pass
-``mo_tx``   4,556   6,512   0      332.9    480.3    16.8    19.5    0   0       0        equivalent     173        pass
-``mo_rx``   18,127  22,594  2      538.5    861.0    44.2    14.1    0   0       0        equivalent     394        pass
-``mo_dma``  69,467  105,550 59     16.2     344.6    54.9    8.6     0   0       0        equivalent     1,346      pass
-``mo_rtt``  26,644  33,553  1      288.4    541.7    28.2    12.7    0   0       0        equivalent     446        pass
-``mo_tm``   120,932 152,344 0      116.1    524.5    44.0    11.3    0   0       0        equivalent     1,398      pass
+``mo_regs`` 37,703  56,832  0      431.5    542.1    44.2    13.8    0   0       0        equivalent     233        pass
+``mo_cpl``  35,175  49,876  4      466.4    819.1    39.7    9.4     0   0       0        equivalent     130        pass
+``mo_sqf``  26,660  34,609  0      544.7    870.8    42.0    13.2    0   0       0        equivalent     151        pass
+``mo_tag``  10,365  14,541  3      497.7    563.1    34.8    19.9    0   0       0        equivalent     50         pass
+``mo_tx``   4,606   6,529   0      352.6    487.1    17.2    19.6    0   0       0        equivalent     48         pass
+``mo_rx``   18,425  23,240  2      558.8    872.6    38.9    14.0    0   0       0        equivalent     76         pass
+``mo_dma``  69,467  105,550 59     16.2     344.6    54.9    8.6     0   0       0        equivalent     493        pass
+``mo_rtt``  26,644  33,553  1      288.4    541.7    28.2    12.7    0   0       0        equivalent     89         pass
+``mo_tm``   120,212 148,484 0      66.0     529.8    47.4    11.5    0   0       0        equivalent     318        pass
 =========== ======= ======= ====== ======== ======== ======= ======= === ======= ======== ============== ========== ======
 
 Every unit passes. ``mo_dma`` has the least setup slack at WC (16.2 ps), on
 the path from its Data In beat input to the Data In hold register, which
 carries the chip-level input budget of 30% of the period. Release 1.0 failed
 here by 23.3 ps, from the allocation input to the list wait bits, before the
-allocation was registered at the DMA input. ``mo_tm`` has 116.1 ps.
+allocation was registered at the DMA input. ``mo_tm`` has 66.0 ps, on its
+DMA busy input to the retire picker, under the same budget.
 
 Not run
 ~~~~~~~

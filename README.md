@@ -179,19 +179,19 @@ from the RAM wrappers) meets the clock. The synthesizer builds the netlist for
 
 | Figure | Result |
 | --- | --- |
-| Cells | 334,846, of them 72,339 registers |
-| Area | 72,381 um2 |
-| Worst slack | 50.9 ps, between registers |
-| Worst slack from an input | 131.4 ps |
+| Cells | 334,717, of them 72,412 registers |
+| Area | 72,394 um2 |
+| Worst slack | 60.7 ps, between registers |
+| Worst slack from an input | 107.5 ps |
 | Failing endpoints | 0 |
-| Layout estimate | met with 135 ps to spare |
+| Layout estimate | met with 145 ps to spare |
 
 | Start | End | Slack |
 | --- | --- | --- |
-| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[136]` | 50.9 ps |
-| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[137]` | 51.0 ps |
-| `u_dma/u_din.notice_q` | `u_dma/u_din.hold_q[133]` | 51.6 ps |
-| `axi_rsp_i[135]` | `u_dma/u_axi_rd.r_row_q[7]` | 131.4 ps |
+| `u_rtt/cur_loaded_q` | `u_rtt/step_rem_next_q[17]` | 60.7 ps |
+| `u_rtt/cur_loaded_q` | `u_rtt/step_rem_next_q[16]` | 61.7 ps |
+| `u_rtt/cur_loaded_q` | `u_rtt/step_rem_next_q[18]` | 66.5 ps |
+| `axi_rsp_i[135]` | `u_dma/u_axi_rd.r_row_q[7]` | 107.5 ps |
 
 Proofs at 4 tags, 2 queues and 2 grants (`make formal`, details in
 `doc/verification.rst`): all four properties are proved unbounded, by
@@ -227,7 +227,7 @@ Sign-off runs). All of them ran on the RTL of this release.
 
 | Check | Target | Result | Target of make |
 | --- | --- | --- | --- |
-| Whole-design synthesis | no failing endpoint at 600 MHz | 50.9 ps worst slack, no failing endpoint | `make synth`, `make synth-check` |
+| Whole-design synthesis | no failing endpoint at 600 MHz | 60.7 ps worst slack, no failing endpoint | `make synth`, `make synth-check` |
 | Layout by unit | every net routed, no DRC or antenna violation, no negative slack at WC and BC | 9 of 9 units pass | `make pnr` |
 | Routed netlists | equal to the unit's RTL | 9 of 9 equivalent | `make pnr` |
 | Gate-level test | `tur` passes on the whole netlist from X, every control output known after reset | passed, 47 of 47 outputs known on all 835 cycles | `make gate-test` |
@@ -237,25 +237,26 @@ The engine is far over 40,000 cells, so it is laid out unit by unit from one
 configuration and one SDC (`syn/config.mk`, `syn/constraints.sdc`). `make pnr`
 takes each unit through synthesis, layout and the equivalence check of its
 routed netlist, and `make pnr-table` prints the table below from the reports.
-Every unit was laid out again on the RTL of this tree, two or three side by
-side with 2 or 3 threads each. The six units whose logic did not change gave
-the same figures as before.
+Each row comes from the unit's latest layout, and every unit's RTL is
+unchanged since then. `mo_regs`, `mo_sqf` and `mo_tm` were laid out last, on
+the RTL of this tree, side by side with 2 or 3 threads each.
 
 | Unit | Cells | Cells placed | Macros | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | DRC | Antenna | Unrouted nets | Routed netlist | Layout (s) | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mo_regs` | 37,446 | 55,002 | 0 | 457.9 | 540.4 | 43.8 | 13.6 | 0 | 0 | 0 | equivalent | 187 | pass |
+| `mo_regs` | 37,703 | 56,832 | 0 | 431.5 | 542.1 | 44.2 | 13.8 | 0 | 0 | 0 | equivalent | 233 | pass |
 | `mo_cpl` | 35,175 | 49,876 | 4 | 466.4 | 819.1 | 39.7 | 9.4 | 0 | 0 | 0 | equivalent | 130 | pass |
-| `mo_sqf` | 26,715 | 34,328 | 0 | 566.0 | 876.9 | 36.2 | 18.4 | 0 | 0 | 0 | equivalent | 90 | pass |
+| `mo_sqf` | 26,660 | 34,609 | 0 | 544.7 | 870.8 | 42.0 | 13.2 | 0 | 0 | 0 | equivalent | 151 | pass |
 | `mo_tag` | 10,365 | 14,541 | 3 | 497.7 | 563.1 | 34.8 | 19.9 | 0 | 0 | 0 | equivalent | 50 | pass |
 | `mo_tx` | 4,606 | 6,529 | 0 | 352.6 | 487.1 | 17.2 | 19.6 | 0 | 0 | 0 | equivalent | 48 | pass |
 | `mo_rx` | 18,425 | 23,240 | 2 | 558.8 | 872.6 | 38.9 | 14.0 | 0 | 0 | 0 | equivalent | 76 | pass |
 | `mo_dma` | 69,467 | 105,550 | 59 | 16.2 | 344.6 | 54.9 | 8.6 | 0 | 0 | 0 | equivalent | 493 | pass |
 | `mo_rtt` | 26,644 | 33,553 | 1 | 288.4 | 541.7 | 28.2 | 12.7 | 0 | 0 | 0 | equivalent | 89 | pass |
-| `mo_tm` | 120,932 | 152,344 | 0 | 116.1 | 524.5 | 44.0 | 11.3 | 0 | 0 | 0 | equivalent | 548 | pass |
+| `mo_tm` | 120,212 | 148,484 | 0 | 66.0 | 529.8 | 47.4 | 11.5 | 0 | 0 | 0 | equivalent | 318 | pass |
 
 `mo_dma` has the least setup slack at WC (16.2 ps), on the path from its Data
 In beat input (`din_beat_i`) to the Data In hold register, which carries the
-chip-level input budget of 30% of the period. `mo_tm` has 116.1 ps.
+chip-level input budget of 30% of the period. `mo_tm` has 66.0 ps, on its DMA
+busy input to the retire picker, under the same budget.
 
 ## Link-layer engine
 
@@ -413,6 +414,20 @@ section above, in which every link check passed.
   Every runner in `make ci` reads the exit code.
 - The proofs assume the timer settings stay constant, which software keeps
   by writing them only while the engine is idle.
+- A CQ's epoch is one bit. When a CQ is disabled and enabled twice within
+  one entry write's latency, the entry write from before the first disable
+  is taken as one of the current enable: it moves CQ_TAIL, counts for
+  COUNT, and with an error response stops the CQ
+  (`cq_reenable_stale_write` fails, listed in `dv/tests/known_issues`).
+- Found by reading, not run: a Query write whose data read fails before it
+  is sent is answered locally from an answered flag one cycle old. A device
+  answer for the same tag within those cycles also reaches the completion
+  writer, so the later of the two decides the entry, where the
+  specification has the first answer win. Only a device that answers a
+  request it never received can cause it.
+- Found by reading, not run: device lost while CTRL.ENABLE is 0 answers the
+  tags and logs 0x43, but sets neither STATUS.FATAL nor INT_CAUSE.FATAL,
+  because the fatal flag is held clear while the engine is disabled.
 - Link-layer engine: the receiver's free-space stage holds a 16-bit compare
   and a 16-bit add in series, and the end word's CRC compare feeds the same
   add. Synthesis meets the clock with these paths off the worst list, but
