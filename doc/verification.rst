@@ -365,17 +365,18 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the coverage run of one ``bash .ci/run`` on
-8 cores, with the link run signals and the registered interrupts in the RTL.
-154 runs passed and one failed (``perf_write_latency_busy`` at seed 4, a
-known issue), whose points are left out of the score.
+8 cores, on the RTL with the fetcher, command timer and CQ_TAIL mends.
+162 runs passed and two failed as known issues (``perf_write_latency_busy``
+at seed 4 and ``cq_reenable_stale_write``), whose points are left out of the
+score.
 
 ============ ================ ======================================
 Measure      Result           Target
 ============ ================ ======================================
-Lines        1,875 of 1,901   at least 90%
+Lines        1,870 of 1,896   at least 90%
              (98.6%)
-Branches     1,724 of 1,757   at least 90%
-             (98.1%)
+Branches     1,722 of 1,754   at least 90%
+             (98.2%)
 Cover points 94 of 96         every point hit or in ``known_misses``
 ============ ================ ======================================
 

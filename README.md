@@ -206,14 +206,15 @@ k-induction or abc pdr, in 12 jobs.
 
 Mutants (`make mutants`): 30 one-line faults drawn across the engine's units, 29 killed and one waived as equivalent (`dv/mutants/waivers.tsv`). The same table holds 30 rows over the link block (Link-layer engine below). The waived one, m025, is proved equivalent by eqy (`make mutant-equiv`). For this release five rows left the table because their lines were rewritten, and m032 to m036 were drawn in their place (`doc/verification.rst`).
 
-Coverage (`make coverage`, the whole test list and the unit benches): 98.6% of RTL lines (1,875 of 1,901) and 98.1% of branches (1,724 of 1,757), 94 of the 96 cover points of `dv/coverage/points.tsv`, with the two 32 MiB points in `dv/coverage/known_misses`.
+Coverage (`make coverage`, the whole test list and the unit benches): 98.6% of RTL lines (1,870 of 1,896) and 98.2% of branches (1,722 of 1,754), 94 of the 96 cover points of `dv/coverage/points.tsv`, with the two 32 MiB points in `dv/coverage/known_misses`.
 
-`bash .ci/run` on a clean clone of this tree ran for 811 s on 8 cores, with
-the link block's checks beside the engine's. 154 instrumented unit and
-top-level runs and 61 runs in the second simulator passed, every proof
-passed, both syntheses met the clock, and 58 of the 60 mutants were killed
-with the two waived ones surviving. The one failure was the known issue
-`perf_write_latency_busy` at seed 4 with out-of-order returns (177 cycles).
+`bash .ci/run` on a clean clone of this tree ran for 1,604 s on 8 cores,
+with the link block's checks beside the engine's. The mutant runs took
+1,073 s of it. 162 instrumented unit and top-level runs and 63 runs in the
+second simulator passed, every proof passed, both syntheses met the clock,
+and 58 of the 60 mutants were killed with the two waived ones surviving. The
+two failures were known issues: `perf_write_latency_busy` at seed 4 with
+out-of-order returns and `cq_reenable_stale_write`.
 
 The Murphi models (`make model`) pass in five runs of up to 9.1 million
 states each, and each of their 18 counterexamples fails with its rule
